@@ -1,0 +1,1038 @@
+Eulachon-L1T interface specification
+====================================
+
+Eulachon-L1T makes one Level-1 accept or reject for every bunch crossing at
+a fixed latency. It runs on one clock at 400 MHz. A crossing is ten cycles
+long and starts at a strobe. The calorimeter grid has 20 rings in eta
+(ring 0 to 19) and 64 columns in phi (column 0 to 63), closed in phi, so
+column 63 and column 0 are neighbours. Calorimeter lane ``c`` carries column
+``c``, and word ``k`` of its frame carries rings ``2k`` and ``2k+1``. A
+crossing therefore arrives as ten rows of two rings across all 64 columns,
+and every stage takes one row per cycle.
+
+This document fixes everything that is visible at the ports and registers.
+Every rule that a testbench needs is stated here once. Arithmetic is on
+unsigned integers unless a value is marked signed. ``floor`` is rounding
+towards minus infinity and ``>>>`` is an arithmetic shift, which equals
+``floor`` of a division by a power of two.
+
+Ports
+-----
+
+All inputs are sampled on the rising edge of ``clk_i``. All outputs are
+driven from registers.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Dir
+     - Width
+     - Description
+   * - ``clk_i``
+     - in
+     - 1
+     - clock, 400 MHz
+   * - ``rst_ni``
+     - in
+     - 1
+     - asynchronous active-low reset, released through a two-stage synchronizer
+   * - ``strobe_i``
+     - in
+     - 1
+     - high for one cycle at the start of every crossing, every ten cycles
+   * - ``orbit_i``
+     - in
+     - 1
+     - orbit marker, taken on its rising edge
+   * - ``resync_i``
+     - in
+     - 1
+     - resynchronization request, taken on its rising edge
+   * - ``daq_busy_i``
+     - in
+     - 1
+     - downstream DAQ busy, vetoes accepts
+   * - ``lane_data_i``
+     - in
+     - 76 x 35
+     - lane words, lane ``l`` in bits ``[35l+34:35l]``
+   * - ``lane_valid_i``
+     - in
+     - 76
+     - word valid, one per lane
+   * - ``l1a_valid_o``
+     - out
+     - 1
+     - high for one cycle per crossing, ``L`` cycles after its strobe
+   * - ``l1a_accept_o``
+     - out
+     - 1
+     - accept of that crossing
+   * - ``l1a_xnum_o``
+     - out
+     - 12
+     - crossing number of that crossing
+   * - ``l1a_algo_o``
+     - out
+     - 64
+     - algorithm bits after prescale and mask
+   * - ``m_axis_tvalid_o``
+     - out
+     - 1
+     - AXI4-Stream valid
+   * - ``m_axis_tready_i``
+     - in
+     - 1
+     - AXI4-Stream ready
+   * - ``m_axis_tdata_o``
+     - out
+     - 64
+     - AXI4-Stream data, one record beat
+   * - ``m_axis_tlast_o``
+     - out
+     - 1
+     - last beat of a record
+   * - ``psel_i``, ``penable_i``, ``pwrite_i``
+     - in
+     - 1 each
+     - APB4 control
+   * - ``paddr_i``
+     - in
+     - 16
+     - APB4 byte address, bits ``[1:0]`` ignored
+   * - ``pprot_i``
+     - in
+     - 3
+     - ignored
+   * - ``pwdata_i``
+     - in
+     - 32
+     - APB4 write data
+   * - ``pstrb_i``
+     - in
+     - 4
+     - APB4 write strobes
+   * - ``prdata_o``
+     - out
+     - 32
+     - APB4 read data, zero when ``pslverr_o`` is high
+   * - ``pready_o``
+     - out
+     - 1
+     - APB4 ready
+   * - ``pslverr_o``
+     - out
+     - 1
+     - APB4 error, valid when ``pready_o`` is high
+
+When ``l1a_valid_o`` is low, ``l1a_accept_o``, ``l1a_xnum_o`` and
+``l1a_algo_o`` are zero.
+
+Crossings and strobe
+--------------------
+
+The first cycle in which ``strobe_i`` is high after reset starts the first
+crossing. From then on a crossing starts every ten cycles, counted
+internally. The cycle in which crossing ``n`` starts is called ``t_n``. A
+strobe that is high in a cycle that is not a crossing start, or low in a
+cycle that is, sets ``STROBE_ERR`` in ``EVENTS`` and changes nothing else.
+
+Each crossing has a tag made at its start:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Field
+     - Width
+     - Meaning
+   * - crossing number
+     - 12
+     - counts crossings modulo 4096, set to 0 at an orbit marker
+   * - first
+     - 1
+     - an orbit marker was applied at this crossing
+   * - bank
+     - 1
+     - configuration bank used for this crossing
+   * - trigger-enable
+     - 1
+     - when low, the crossing's decision is a reject
+
+The crossing counter is 0 after reset and at the first crossing, and
+increments by one at every later crossing start. The orbit counter is 0
+after reset.
+
+Orbit marker and resync
+~~~~~~~~~~~~~~~~~~~~~~~
+
+``orbit_i`` and ``resync_i`` are taken on their rising edges, a cycle in
+which the input is high after a cycle in which it was low. An edge in cycle
+``t`` is applied at the first crossing start at or after ``t``. An edge in a
+cycle that is not a crossing start sets ``MARKER_OFF`` or ``RESYNC_OFF`` in
+``EVENTS``. A marker held high for many cycles is one edge and is applied
+once. Two edges of one input before the same crossing start are applied
+once.
+
+A marker applied at crossing ``n`` sets its crossing number to 0, sets its
+first flag and increments the orbit counter. Crossings belong to the orbit
+counted at their start.
+
+A resync applied at crossing ``T`` makes ``T`` the first guarded crossing.
+Trigger-enable is low for ``T``. When word 0 of crossing ``T`` is read from
+the lane buffers (cycle ``t_T + 14``), every lane drops its lock, its mask
+and its sticky error flag, and the link alignment is cleared. Crossings
+started before ``T`` are read whole with the old locks. A resync leaves
+records, configuration, counters and a pending swap alone.
+
+Trigger-enable
+~~~~~~~~~~~~~~
+
+Trigger-enable is low after reset. For each crossing ``n``:
+
+* it is low if a resync is applied at ``n``;
+* otherwise it is high if it was high for crossing ``n-1``;
+* otherwise it is high if, in the cycle before ``t_n``, the link was ready
+  (see Lane lock) and every table clear after reset had finished.
+
+Because the link is ready only after lanes have locked on frames that follow
+an orbit marker applied after the last reset or lock drop, trigger-enable is
+low up to and including the crossing at that marker. A marker applied at the
+resync's own crossing or at the one after it is applied before the locks are
+dropped, so it does not end the guard.
+
+Latency
+-------
+
+The decision for crossing ``n`` appears on the L1A outputs in cycle
+``t_n + L`` with ``L = 96``. L is the same for every crossing, occupancy,
+skew and configuration. Every crossing gets exactly one decision, including
+those with trigger-enable low, which are rejects.
+
+Lane frames
+-----------
+
+Each lane carries one 35-bit word per cycle: payload bits ``[31:0]`` and
+three side bits ``[34:32]``. The frame of crossing ``n`` is ten words, word
+``k`` at the pins in cycle ``t_n + s + k``, where ``s`` is the lane's skew,
+a constant from 0 to 12 cycles. ``lane_valid_i`` is high for every word of a
+frame.
+
+The 30 side bits ``S[29:0]`` of a frame are placed with ``S[3k+j]`` in bit
+``32+j`` of word ``k``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``S[0]``
+     - frame-start flag, 1 in every frame
+   * - ``S[12:1]``
+     - crossing number of the frame, bit 0 in ``S[1]``
+   * - ``S[13]``
+     - reserved, sent as 0, not checked
+   * - ``S[29:14]``
+     - CRC, bit ``i`` in ``S[14+i]``
+
+The CRC is CRC-16-CCITT: polynomial ``x^16 + x^12 + x^5 + 1`` (0x1021),
+initial value 0xFFFF, no reflection and no final inversion. It covers 350
+bits, taken most significant bit first: for each word ``k`` from 0 to 9, bits
+34 down to 0 of the word with the CRC side bits ``S[29:14]`` replaced by 0.
+The CRC of the ASCII string ``123456789`` under these rules is 0x29B1.
+
+Payload formats
+~~~~~~~~~~~~~~~
+
+Calorimeter lane ``c`` (lanes 0 to 63), word ``k``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[7:0]``
+     - EM code, ring ``2k``, column ``c``
+   * - ``[15:8]``
+     - HAD code, ring ``2k``
+   * - ``[23:16]``
+     - EM code, ring ``2k+1``
+   * - ``[31:24]``
+     - HAD code, ring ``2k+1``
+
+Track lane ``l`` (lanes 64 to 71) carries one track per word, ten per lane
+and 80 per crossing:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[31]``
+     - valid
+   * - ``[30:28]``
+     - quality
+   * - ``[27]``
+     - charge
+   * - ``[26:19]``
+     - phi at the calorimeter face, quarter columns (0 to 255)
+   * - ``[18:12]``
+     - eta at the calorimeter face, quarter rings (0 to 79)
+   * - ``[11:0]``
+     - pT, in tower ET units
+
+Muon lane ``m`` (lanes 72 to 75) carries four candidates, candidate ``j`` in
+words ``2j`` (low) and ``2j+1`` (high). Words 8 and 9 are ignored. The
+candidate's index is ``4m + j``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Word
+     - Bits
+     - Field
+   * - low
+     - ``[31]``
+     - valid
+   * - low
+     - ``[30:27]``
+     - quality
+   * - low
+     - ``[26]``
+     - charge
+   * - low
+     - ``[25:18]``
+     - phi, quarter columns
+   * - low
+     - ``[17:11]``
+     - eta, quarter rings
+   * - low
+     - ``[10:0]``
+     - ignored
+   * - high
+     - ``[8:0]``
+     - pT
+   * - high
+     - ``[31:9]``
+     - ignored
+
+An object whose valid bit is 0 is not an object, whatever its other bits.
+
+Lane buffer and read schedule
+~~~~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+Every lane writes each arriving word into a 16-entry buffer. Word ``k`` of
+crossing ``n`` is read from every lane in cycle ``t_n + 14 + k``, so skews
+from 0 to 12 cycles are absorbed with no change in latency. Words are used
+as received, whatever ``lane_valid_i`` was.
+
+Lane lock
+~~~~~~~~~
+
+The link is aligned from the start of a crossing whose tag has its first
+flag set. Alignment is cleared by reset and by a resync's lock drop.
+
+An unlocked lane hunts while the link is aligned. A word at the pins in
+cycle ``t`` with valid high and side bit ``S[0]`` position (bit 32) set
+starts a candidate frame if no candidate is in progress on that lane and the
+phase of ``t`` is not marked bad. The phase of ``t`` is ``t - t_C``, where
+``C`` is the latest crossing that started at or before ``t``. The candidate
+is the ten words from ``t`` to ``t+9``. It passes when every word has valid
+high, the CRC matches, and its crossing number ``X`` gives a skew from 0 to
+12: ``s = t - t_C`` when ``X`` equals ``C``'s number, ``s = t - t_C + 10``
+when ``X`` equals ``C``'s number minus 1 modulo 4096. Any other ``X`` fails.
+
+A passing candidate locks the lane with skew ``s``, and the lane takes part
+from crossing ``X + 1``. A failing candidate marks its phase bad and the
+lane goes on hunting, so a data word that looks like a frame start cannot
+hold the lane at the wrong word. When all ten phases are marked bad, every
+mark is cleared. Marks are cleared when the lane locks and at a lock drop.
+
+The link is ready while it is aligned and every lane enabled in
+``LANE_EN`` is locked.
+
+Frame checks
+~~~~~~~~~~~~
+
+A locked lane expects the frame of crossing ``n`` to start at
+``t_n + s``. The frame fails if its word 0 has ``S[0]`` clear (missing
+start), if any of its ten words has valid low (valid drop), if its crossing
+number differs from ``n``'s (crossing-number slip), or if its CRC does not
+match (CRC error). A start flag in any other word is data and is not
+checked.
+
+A failing frame is still used as received. Its lane's bit is set in the
+lane errors of crossing ``n`` (carried in the record of ``n``), its error
+counter increments (saturating at 65535), its sticky error flag is set, and
+the lane is masked from crossing ``n+1`` on. A masked lane stays locked and
+checked. Writing 1 to the lane's bit in ``LANE_ERR`` clears its flag and
+its mask. The clear takes effect at the first word-0 read at least two
+cycles after the cycle in which the write completes. If a frame error and a
+clear meet in the same cycle, the error wins.
+
+Taking part
+~~~~~~~~~~~
+
+A lane takes part in crossing ``n`` when, at the read of word 0 of ``n``,
+it is enabled in ``LANE_EN``, locked with its lock taking effect at or
+before ``n``, and not masked by an error of a crossing before ``n``. A lane
+that does not take part delivers zero payloads for all ten words of ``n``:
+zero towers on a calorimeter lane and invalid objects on a track or muon
+lane.
+
+Calorimeter
+-----------
+
+Decode and gain
+~~~~~~~~~~~~~~~
+
+Each 8-bit code ``x`` is decoded to linear ET:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Code
+     - Linear ET
+   * - 0 to 63
+     - ``x``
+   * - 64 to 127
+     - ``2x - 64``
+   * - 128 to 191
+     - ``4x - 320``
+   * - 192 to 255
+     - ``8x - 1088``
+
+Tower EM ET is ``min(floor(lin_em * em_gain[r] / 64), 1023)`` and tower HAD
+ET is ``min(floor(lin_had * had_gain[r] / 64), 1023)``, with the gains of the
+tower's ring ``r`` from ``CAL_GAIN``.
+
+Masks
+~~~~~
+
+The mask table has a dead bit and a hot bit for every tower. A tower with
+either bit set has EM and HAD ET of 0 and is never occupied.
+
+Occupancy and pile-up
+~~~~~~~~~~~~~~~~~~~~~
+
+A tower is occupied when it is not masked and ``max(em_code, had_code)``
+is greater than ``CAL_OCC_THR``. The occupancy ``occ[r]`` of ring ``r`` is
+the number of its 64 towers that are occupied (0 to 64). Its bin is
+``min(floor(occ[r] / 4), 15)``. The pile-up table gives, for each ring and
+bin, an EM value and a HAD value. They are subtracted from the EM and HAD ET
+of every tower of the ring, clamped at 0:
+
+``em = max(em_gain_masked - pu_em[r][bin], 0)`` and likewise for HAD.
+
+The towers after subtraction are the towers used by every later stage.
+
+E/gamma clusters
+----------------
+
+Let ``e(r,c)`` and ``h(r,c)`` be the tower EM and HAD ET. Towers with ``r``
+outside 0 to 19 read as 0. Columns are taken modulo 64. The towers of one
+crossing never see towers of another.
+
+Seeds
+~~~~~
+
+Tower ``(r,c)`` is a seed when ``e(r,c) > EGC_SEED_THR`` and
+
+* ``e(r,c) > e`` of each earlier neighbour, ``(r-1,c-1)``, ``(r-1,c)``,
+  ``(r-1,c+1)`` and ``(r,c-1)``;
+* ``e(r,c) >= e`` of each later neighbour, ``(r,c+1)``, ``(r+1,c-1)``,
+  ``(r+1,c)`` and ``(r+1,c+1)``.
+
+Of two equal neighbours only the earlier can be a seed. At the phi seam,
+column 63 is earlier than column 0 in the same ring, because column 0's
+neighbour ``c-1`` is column 63.
+
+Cluster and cuts
+~~~~~~~~~~~~~~~~
+
+The four 2x2 windows that contain the seed are, in order, ``Q0`` with rings
+``r, r+1`` and columns ``c, c+1``, ``Q1`` with rings ``r, r+1`` and
+columns ``c-1, c``, ``Q2`` with rings ``r-1, r`` and columns ``c, c+1``,
+and ``Q3`` with rings ``r-1, r`` and columns ``c-1, c``. The cluster is the
+window with the largest EM sum, the first in this order on a tie. Its ET
+``E`` is that EM sum (12 bits) and ``H`` is the HAD sum over the same four
+towers.
+
+``I`` is the sum of ``e + h`` over the 5x5 towers centred on the seed
+(rings ``r-2`` to ``r+2``, columns ``c-2`` to ``c+2``) minus the sum of
+``e + h`` over the cluster's four towers.
+
+A seed gives a candidate when ``64 * H <= had_frac * E`` and
+``64 * I <= iso_frac * E``, with ``had_frac`` and ``iso_frac`` from
+``EGC_CUTS``.
+
+Candidate rows
+~~~~~~~~~~~~~~
+
+Row ``k`` of a crossing holds rings ``2k`` and ``2k+1``. Its 32 blocks are
+rings ``2k, 2k+1`` by columns ``2j, 2j+1``. A block holds at most one seed.
+Candidate ``j`` of row ``k`` is that seed's candidate with ET ``E``, eta
+the seed's ring and phi the seed's column, or invalid.
+
+Jets
+----
+
+Super-towers
+~~~~~~~~~~~~
+
+Super-tower ``ST(i,j)``, ``i`` from 0 to 9 and ``j`` from 0 to 31, is the
+sum of ``e + h`` over rings ``2i, 2i+1`` and columns ``2j, 2j+1`` (13 bits).
+``ST`` is 0 for ``i`` outside 0 to 9, and ``j`` is taken modulo 32.
+
+Jet positions
+~~~~~~~~~~~~~
+
+There are 320 jet positions ``(i,j)``, ``i`` from 0 to 9 and ``j`` from 0
+to 31. Each has a central sum ``C`` over the 2x2 super-towers of rows
+``i-1, i`` and columns ``j, j+1``, and a window sum ``W`` over the 4x4
+super-towers of rows ``i-2`` to ``i+1`` and columns ``j-1`` to ``j+2``.
+Windows overhang both eta edges, so every super-tower is central to some
+position.
+
+Position ``(i,j)`` is a local maximum when ``C(i,j) > 0``, ``C(i,j)`` is
+greater than ``C`` of each earlier neighbour ``(i-1,j-1)``, ``(i-1,j)``,
+``(i-1,j+1)``, ``(i,j-1)``, and greater than or equal to ``C`` of each later
+neighbour ``(i,j+1)``, ``(i+1,j-1)``, ``(i+1,j)``, ``(i+1,j+1)``. A
+neighbour with ``i`` outside 0 to 9 is not compared. Selecting on the
+central sum keeps two jets whose windows overlap apart, and ``W`` serves
+only as the jet's energy.
+
+Pile-up and threshold
+~~~~~~~~~~~~~~~~~~~~~
+
+The area ``A(i)`` is the number of the window's towers inside the grid,
+16 times the number of rows ``i-2`` to ``i+1`` inside 0 to 9. The window's
+occupancy ``O`` is the sum of ``occ[r]`` over the rings of those rows, and
+its bin is ``min(floor(O / 32), 15)``. The pile-up is
+``PU = floor(A * density[bin] / 16)``, with ``density`` from
+``JET_PU_DENSITY``. The jet ET is ``min(max(W - PU, 0), 65535)``.
+
+A local maximum is a jet when its ET is at least ``JET_THR``.
+
+Jet rows
+~~~~~~~~
+
+Jet slot ``m`` of row ``i`` is the jet at ``(i,2m)`` or ``(i,2m+1)``, or
+invalid. Two horizontal neighbours are never both jets, so a slot holds at
+most one. A jet carries its ET, eta ``i`` and phi ``j``. Its angle is that
+of the boundary between columns ``2j+1`` and ``2j+2``:
+``(j+1) * 2pi / 32``.
+
+Energy sums
+-----------
+
+Tower sums
+~~~~~~~~~~
+
+``ETc`` is the sum of ``e + h`` over the 20 rings of column ``c``.
+``ET`` is the sum of ``ETc`` over all columns (22 bits). With
+``Kc = round(65536 * cos((c + 1/2) * 2pi / 64))`` and
+``Sc = round(65536 * sin((c + 1/2) * 2pi / 64))``:
+
+* ``Ex = floor(sum(ETc * Kc) / 65536)``
+* ``Ey = floor(sum(ETc * Sc) / 65536)``
+
+Both are signed 23-bit values. The 64 coefficients take 16 magnitudes
+(``Kc`` for ``c`` from 0 to 15 is 65457, 64827, 63572, 61705, 59244, 56212,
+52639, 48559, 44011, 39040, 33692, 28020, 22078, 15924, 9616, 3216), and
+``Sc`` equals ``K(15-c)`` for ``c`` from 0 to 15, with the signs of the
+quadrant. ``Ex`` differs from the exact sum by at most
+``1 + ET / 131072``.
+
+Jet sums
+~~~~~~~~
+
+A jet enters the jet sums when it is valid and its ET is at least
+``SUM_HT_JET_THR``. All jets of the crossing's ten jet rows are used, not
+only the sorted twelve. ``HT`` is the sum of their ET (24 bits). With
+``Jm = round(32768 * cos(m * 2pi / 32))`` and ``m = (j + 1) mod 32``:
+
+* ``HTx = floor(sum(ET * Jm) / 32768)``
+* ``HTy = floor(sum(ET * J((m - 8) mod 32)) / 32768)``
+
+Missing energy
+~~~~~~~~~~~~~~
+
+With ``sat16`` clamping to -32768 to 32767:
+
+* ``MET2 = sat16(Ex >>> 4)^2 + sat16(Ey >>> 4)^2`` (32 bits)
+* ``MHT2 = sat16(HTx >>> 4)^2 + sat16(HTy >>> 4)^2`` (32 bits)
+
+No square root is taken.
+
+Threshold bits
+~~~~~~~~~~~~~~
+
+Bit ``t`` is ``ET >= SUM_ET_THR[t]``, bit ``8+t`` is
+``HT >= SUM_HT_THR[t]``, bit ``16+t`` is ``MET2 >= SUM_MET2_THR[t]`` and
+bit ``24+t`` is ``MHT2 >= SUM_MHT2_THR[t]``, for ``t`` from 0 to 7. Values
+are compared as 32-bit unsigned numbers.
+
+Muons
+-----
+
+The pT code of a candidate is the number of the four thresholds
+``MUO_PT_THR[t]`` that its pT reaches (``pT >= MUO_PT_THR[t]``), 0 to 4.
+
+Each muon lane covers a quarter of phi. Candidate ``x`` of lane ``a`` is a
+duplicate when a valid candidate ``y`` of lane ``a+1`` or ``a-1`` (modulo
+4) has ``|eta_x - eta_y| <= dup_deta``, a phi distance
+``min((phi_x - phi_y) mod 256, (phi_y - phi_x) mod 256) <= dup_dphi``, and
+either a larger code, or an equal code and lane ``a-1`` modulo 4. A
+duplicate is removed (made invalid). Every decision uses the candidates as
+received, so removals do not chain.
+
+The isolation sum of a candidate is the sum of ``ST(a',b')`` of its own
+crossing over rows ``a'`` from ``a-1`` to ``a+1`` and columns ``b'`` from
+``b-1`` to ``b+1`` (modulo 32), where ``a = floor(eta / 8)`` and
+``b = floor(phi / 8)``. Rows outside 0 to 9 add nothing. The candidate is
+isolated when the sum is at most ``MUO_ISO_THR``.
+
+Sorting
+-------
+
+Three sorted lists are made per crossing: the 12 e/gamma candidates of
+largest ET, the 12 jets of largest ET, and the 8 muons of largest pT, from
+valid objects only. Equal keys are ordered by input order: for e/gamma and
+jets lower row first, then lower slot; for muons lower candidate index.
+Unused list entries are invalid. This equals a stable sort by descending key
+of the valid objects in input order.
+
+Track matching
+--------------
+
+Each valid entry of the sorted e/gamma list, with ring ``r``, column ``c``
+and ET ``E``, is matched against the 80 tracks of its crossing. The cluster
+centre is ``eta_c = 4r + 2`` and ``phi_c = 4c + 2`` in quarter units. A track
+is in the window when it is valid, its quality is at least ``qmin``,
+``|eta - eta_c| <= deta`` and
+``min((phi - phi_c) mod 256, (phi_c - phi) mod 256) <= dphi``. The best
+track has the largest pT among those in the window.
+
+* No track in the window: no-track (category 0, a photon).
+* ``16 * pT >= ratio_lo * E`` and ``16 * pT <= ratio_hi * E``: good
+  (category 1, an electron).
+* Otherwise: mismatch (category 2).
+
+Invalid list entries have category 0.
+
+Decision
+--------
+
+Conditions
+~~~~~~~~~~
+
+There are 128 conditions, each a 64-bit word from the condition table.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Bits
+     - Field
+   * - ``[2:0]``
+     - type: 0 false, 1 object count, 2 sum bit, 3 true, 4 to 7 reserved
+       (false)
+   * - ``[4:3]``
+     - count: object, 0 e/gamma, 1 jet, 2 muon, 3 none (count 0)
+   * - ``[20:5]``
+     - count: ET or pT threshold, ``et >= thr``
+   * - ``[27:21]``
+     - count: eta minimum, in the object's own units
+   * - ``[34:28]``
+     - count: eta maximum
+   * - ``[42:35]``
+     - count: selection; e/gamma: bit ``cat`` must be set; muons: bits
+       ``[3:0]`` minimum quality, bit 4 isolation required; jets: unused
+   * - ``[46:43]``
+     - count: minimum count
+   * - ``[7:3]``
+     - sum bit: index of the threshold bit
+   * - ``[63:47]``
+     - reserved
+
+An object count condition is true when the number of valid objects in the
+sorted list passing the threshold, the eta window and the selection is at
+least the minimum count. Eta is the ring for e/gamma, the jet eta position
+for jets and the quarter-ring eta for muons.
+
+Algorithms
+~~~~~~~~~~
+
+Each of the 64 algorithms selects four condition bits ``c0`` to ``c3`` and a
+veto bit ``v`` by their indices, and its truth table gives the preliminary
+accept at bit ``{v, c3, c2, c1, c0}``. For a crossing with trigger-enable
+low every preliminary accept is 0.
+
+The prescaler of each algorithm has a 24-bit factor ``P`` (16 integer and 8
+fraction bits) and an accumulator ``acc``, 0 after reset and after
+``CTRL.PS_CLEAR``. On each preliminary accept, ``acc = acc + 256``; if then
+``acc >= P`` the accept passes and ``acc = acc - P``. ``P`` from 1 to 255
+acts as 256. ``P = 0`` never passes and leaves ``acc`` unchanged. After
+``N`` preliminary accepts with a constant ``P >= 256`` exactly
+``floor(N * 256 / P)`` have passed.
+
+The algorithm bit after prescale and mask is the passed accept ANDed with
+the algorithm's bit in ``GDL_MASK``. All algorithms are masked after reset.
+The final OR is the OR of the 64 bits.
+
+Accept
+~~~~~~
+
+Crossing ``n`` is accepted when its final OR is 1 and it is not vetoed. It
+is vetoed when
+
+* ``daq_busy_i`` is high in cycle ``t_n + L - 1``;
+* six or more records are held in cycle ``t_n + L - 1``, a record being
+  held from the cycle after its accept's L1A up to and including the cycle
+  in which its last beat is transferred;
+* a trigger rule would be broken.
+
+Rule ``r`` with window ``w`` from 1 to 256 and count ``k`` vetoes an accept
+when ``k`` or more accepts were issued in crossings ``n-w+1`` to ``n-1``. A
+window of 0 turns the rule off. Vetoed crossings with final OR 1 and
+trigger-enable high are counted in ``DEAD_CNT``. Accepts are counted in
+``EVENT_CNT``.
+
+Readout
+-------
+
+Every accepted crossing yields one record of 24 beats on the AXI4-Stream
+master, in the order of the accepts. ``m_axis_tlast_o`` is high on beat 23
+only. There is no ``tkeep`` or ``tstrb``. Once ``m_axis_tvalid_o`` is high it
+stays high with stable data until the beat is transferred.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Beat
+     - Bits
+     - Field
+   * - 0
+     - ``[63:32]``
+     - event number, ``EVENT_CNT`` before this accept
+   * - 0
+     - ``[31:12]``
+     - orbit counter, low 20 bits
+   * - 0
+     - ``[11:0]``
+     - crossing number
+   * - 1
+     - ``[63:0]``
+     - algorithm bits before prescale
+   * - 2
+     - ``[63:0]``
+     - algorithm bits after prescale and mask
+   * - 3
+     - ``[63:32]``
+     - sum threshold bits
+   * - 3
+     - ``[31]``, ``[30]``
+     - bank, first-in-orbit
+   * - 3
+     - ``[11:0]``
+     - lane errors of lanes 64 to 75
+   * - 4
+     - ``[63:0]``
+     - lane errors of lanes 0 to 63
+   * - 5 to 10
+     - 
+     - sorted e/gamma, entry ``2b`` in ``[31:0]`` and ``2b+1`` in
+       ``[63:32]`` of beat ``5+b``
+   * - 11 to 16
+     - 
+     - sorted jets, the same way
+   * - 17 to 20
+     - 
+     - sorted muons, the same way
+   * - 21
+     - ``[63:32]``, ``[31:0]``
+     - HT, ET
+   * - 22
+     - ``[63:32]``, ``[31:0]``
+     - Ey, Ex, sign-extended
+   * - 23
+     - ``[63:32]``, ``[31:0]``
+     - MHT2, MET2
+
+Unused bits are 0. Object words:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Object
+     - Layout
+   * - e/gamma
+     - ``[31]`` valid, ``[30:29]`` category, ``[28:24]`` ring, ``[23:18]``
+       column, ``[11:0]`` ET
+   * - jet
+     - ``[31]`` valid, ``[28:25]`` eta, ``[24:20]`` phi, ``[15:0]`` ET
+   * - muon
+     - ``[31]`` valid, ``[30]`` isolated, ``[29]`` charge, ``[28:25]``
+       quality, ``[24:18]`` eta, ``[17:10]`` phi, ``[8:0]`` pT
+
+An invalid entry is written as 0.
+
+Registers
+---------
+
+Registers are 32 bits wide at word addresses. Register accesses complete
+with no wait state. Writes honour ``pstrb_i`` byte by byte. Reserved bits
+read as 0 and ignore writes.
+
+An access ends with ``pslverr_o`` high, and has no effect, when its address
+is unmapped, when it writes a read-only register or the active bank window,
+when it writes a table with ``pstrb_i`` other than 0xF, or when it writes
+the shadow bank or reads or writes a table while a swap is pending.
+
+Global registers
+~~~~~~~~~~~~~~~~
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Access
+     - Reset
+     - Fields
+   * - 0x0000
+     - ``ID``
+     - RO
+     - 0x45554C31
+     - block identifier
+   * - 0x0004
+     - ``CTRL``
+     - WO
+     - 0
+     - ``[0]`` SWAP, ``[1]`` PS_CLEAR, ``[2]`` CNT_CLEAR; write 1 to act;
+       reads 0
+   * - 0x0008
+     - ``STATUS``
+     - RO
+     - 
+     - ``[0]`` active bank, ``[1]`` swap pending, ``[2]`` tables clearing,
+       ``[3]`` trigger-enable of the latest crossing, ``[4]`` link ready,
+       ``[5]`` derandomizer busy, ``[11:8]`` records held
+   * - 0x000C
+     - ``EVENTS``
+     - RW1C
+     - 0
+     - ``[0]`` MARKER_OFF, ``[1]`` RESYNC_OFF, ``[2]`` STROBE_ERR
+   * - 0x0010
+     - ``XING``
+     - RO
+     - 0
+     - ``[11:0]`` number of the latest crossing
+   * - 0x0014
+     - ``ORBIT``
+     - RO
+     - 0
+     - orbit counter
+   * - 0x0018
+     - ``EVENT_CNT``
+     - RO
+     - 0
+     - accepts since reset or CNT_CLEAR
+   * - 0x001C
+     - ``DEAD_CNT``
+     - RO
+     - 0
+     - vetoed accepts since reset or CNT_CLEAR
+   * - 0x0020, 0x0024, 0x0028
+     - ``LANE_EN0..2``
+     - RW
+     - all ones
+     - lanes 0-31, 32-63, 64-75
+   * - 0x0030, 0x0034, 0x0038
+     - ``LANE_LOCK0..2``
+     - RO
+     - 0
+     - lane locked
+   * - 0x0040, 0x0044, 0x0048
+     - ``LANE_ERR0..2``
+     - RW1C
+     - 0
+     - sticky lane error; writing 1 also unmasks
+   * - 0x0050, 0x0054, 0x0058
+     - ``LANE_MASK0..2``
+     - RO
+     - 0
+     - lane masked by an error
+   * - 0x0100 + 4l
+     - ``LANE_STAT[l]``
+     - RO
+     - 0
+     - ``[3:0]`` skew, ``[4]`` locked, ``[5]`` masked, ``[6]`` error,
+       ``[31:16]`` error count
+
+CNT_CLEAR clears ``EVENT_CNT``, ``DEAD_CNT`` and the lane error counts. A
+counter read in the cycle of an increment returns the value before it.
+
+Configuration banks
+~~~~~~~~~~~~~~~~~~~
+
+Every configuration register and table exists in banks A (0) and B (1).
+Each crossing uses the bank in its tag, at every stage. Bank A is active
+after reset. The shadow bank window at 0x1000 reads and writes the bank that
+is not active. The active bank window at 0x2000 reads the active bank. The
+offsets are the same in both windows.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Offset
+     - Name
+     - Reset
+     - Fields
+   * - 0x000
+     - ``CAL_OCC_THR``
+     - 4
+     - ``[7:0]`` occupancy threshold on codes
+   * - 0x004 + 4r
+     - ``CAL_GAIN[r]``, r 0..19
+     - 0x4040
+     - ``[7:0]`` EM gain, ``[15:8]`` HAD gain, 64 is unity
+   * - 0x060
+     - ``EGC_SEED_THR``
+     - 8
+     - ``[9:0]`` seed threshold
+   * - 0x064
+     - ``EGC_CUTS``
+     - 0x1008
+     - ``[7:0]`` had_frac, ``[15:8]`` iso_frac, in 1/64
+   * - 0x080
+     - ``JET_THR``
+     - 16
+     - ``[15:0]`` jet threshold
+   * - 0x084 + 4q
+     - ``JET_PU_DENSITY[q]``, q 0..3
+     - 0
+     - density of bins ``4q`` to ``4q+3``, bin ``4q+b`` in ``[8b+7:8b]``
+   * - 0x0A0
+     - ``SUM_HT_JET_THR``
+     - 16
+     - ``[15:0]`` jet threshold for HT
+   * - 0x0C0 + 4t
+     - ``SUM_ET_THR[t]``
+     - 0xFFFFFFFF
+     - ET threshold
+   * - 0x0E0 + 4t
+     - ``SUM_HT_THR[t]``
+     - 0xFFFFFFFF
+     - HT threshold
+   * - 0x100 + 4t
+     - ``SUM_MET2_THR[t]``
+     - 0xFFFFFFFF
+     - MET squared threshold
+   * - 0x120 + 4t
+     - ``SUM_MHT2_THR[t]``
+     - 0xFFFFFFFF
+     - MHT squared threshold
+   * - 0x140
+     - ``TRK_WINDOW``
+     - 0x0404
+     - ``[6:0]`` deta, ``[15:8]`` dphi, ``[18:16]`` qmin
+   * - 0x144
+     - ``TRK_RATIO``
+     - 0x2008
+     - ``[7:0]`` ratio_lo, ``[15:8]`` ratio_hi, in 1/16
+   * - 0x160 + 4t
+     - ``MUO_PT_THR[t]``, t 0..3
+     - 0x1FF
+     - ``[8:0]`` pT threshold
+   * - 0x170
+     - ``MUO_DUP``
+     - 0x0202
+     - ``[6:0]`` dup_deta, ``[15:8]`` dup_dphi
+   * - 0x174
+     - ``MUO_ISO_THR``
+     - 64
+     - ``[15:0]`` isolation threshold
+   * - 0x180, 0x184
+     - ``GDL_MASK0..1``
+     - 0
+     - algorithms 0-31, 32-63
+   * - 0x1A0 + 4r
+     - ``TCS_RULE[r]``, r 0..3
+     - 0
+     - ``[8:0]`` window ``w``, ``[23:16]`` count ``k``
+
+Tables
+~~~~~~
+
+Tables are reached in the shadow bank only. Every table is cleared to 0 in
+both banks by hardware after reset. A table access waits (``pready_o``
+low) until the clear is done. Each access completes within 32 cycles of its
+setup phase, including one made in the first cycle after reset.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Table
+     - Words
+     - Layout
+   * - 0x4000 + 4w
+     - ``CAL_MASK``
+     - 80
+     - word ``w = 8k + q`` covers row ``k``, columns ``8q`` to ``8q+7``;
+       column ``8q+i`` ring ``2k+p`` has its dead bit at ``4i + 2p`` and
+       its hot bit at ``4i + 2p + 1``
+   * - 0x4800 + 4w
+     - ``CAL_PU``
+     - 320
+     - word ``w = 16r + bin``: ``[7:0]`` EM value, ``[15:8]`` HAD value
+   * - 0x6000 + 4w
+     - ``GDL_COND``
+     - 256
+     - condition ``i``: bits ``[31:0]`` at ``w = 2i``, ``[63:32]`` at
+       ``2i+1``
+   * - 0x7000 + 4w
+     - ``GDL_ALGO``
+     - 256
+     - algorithm ``a`` at ``w = 4a + j``: ``j=0``: ``[6:0]`` c0,
+       ``[14:8]`` c1, ``[22:16]`` c2, ``[30:24]`` c3; ``j=1``: ``[6:0]``
+       veto; ``j=2``: truth table; ``j=3``: ``[23:0]`` prescale ``P``
+
+Swap
+~~~~
+
+Writing 1 to ``CTRL.SWAP`` requests a swap and sets ``STATUS`` swap
+pending. The crossing that starts at the next orbit marker, and every later
+one, uses the other bank. Once the last crossing with the old bank has made
+its decision, the new active bank is copied into the shadow bank, so that
+software changes only what differs. Registers copy in one cycle and tables
+within one crossing. Swap pending clears when the copy is done, within
+``L + 50`` cycles of the marker crossing's start. While the swap is pending,
+writes to the shadow bank and table accesses end with ``pslverr_o``, and a
+further SWAP write is ignored.
+
+Reset
+-----
+
+``rst_ni`` resets the whole block, which has one clock domain. While the
+internal reset is asserted, ``pready_o``, ``m_axis_tvalid_o`` and
+``l1a_valid_o`` are low and lane inputs are ignored. Every control register
+is reset, and nothing depends on RAM contents at power-up. The first
+crossing starts at the first strobe after reset. An APB access, a stream
+transfer or a lane word in the first cycle after the internal reset ends is
+handled normally.
+
+Requests that meet
+------------------
+
+* APB against the pipeline on a table: the pipeline reads the active bank
+  and APB reaches the shadow bank, so they never share a port.
+* A swap against a write: writes during a pending swap end in an error, so
+  they cannot race the copy.
+* A lane error clear against a new error on the same lane: the error wins.
+* A counter read against its increment: the read returns the value before.
+* A marker and a resync applied at the same crossing: both apply, and the
+  marker does not end the resync's guard.
+* A table write in the first cycle after reset: it waits for the clear and
+  then lands.

@@ -1,0 +1,23 @@
+`include "eul_assert.svh"
+
+module eul_rst_sync (
+  input  logic clk_i,
+  input  logic rst_ni,
+  output logic rst_no
+);
+
+  logic [1:0] sync_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sync_q <= '0;
+    end else begin
+      sync_q <= {sync_q[0], 1'b1};
+    end
+  end
+
+  assign rst_no = sync_q[1];
+
+  `EUL_ASSERT(RstHeldLow, !rst_ni |-> !rst_no, clk_i, 1'b1)
+
+endmodule
