@@ -20,7 +20,9 @@ Ports
 -----
 
 All inputs are sampled on the rising edge of ``clk_i``. All outputs are
-driven from registers.
+driven from registers. A cycle is named by the rising edge that samples it:
+an input high "in cycle ``t``" is sampled high at edge ``t``, and an output
+high "in cycle ``t``" is sampled high by a receiver at edge ``t``.
 
 .. list-table::
    :header-rows: 1
@@ -872,6 +874,13 @@ Global registers
 
 CNT_CLEAR clears ``EVENT_CNT``, ``DEAD_CNT`` and the lane error counts. A
 counter read in the cycle of an increment returns the value before it.
+PS_CLEAR and CNT_CLEAR act two cycles after the write completes. Their order
+against a crossing whose decision is in flight is free, so software issues
+them while the algorithms and lanes concerned are idle. A write to
+``LANE_EN`` takes effect at the first word-0 read at least two cycles after
+the write completes. A SWAP write that completes at least two cycles before
+a crossing start at which a marker is applied takes effect at that
+crossing.
 
 Configuration banks
 ~~~~~~~~~~~~~~~~~~~

@@ -1,0 +1,30 @@
++incdir+rtl
+rtl/eul_pkg.sv
+rtl/eul_rst_sync.sv
+rtl/eul_ram_1r1w.sv
+rtl/eul_ram_1rw.sv
+// eul_lnk
+rtl/eul_lnk.sv
+// eul_cal
+rtl/eul_cal.sv
+// eul_egc
+rtl/eul_egc.sv
+// eul_jet
+rtl/eul_jet.sv
+// eul_sum
+rtl/eul_sum.sv
+// eul_muo
+rtl/eul_muo.sv
+// eul_srt
+rtl/eul_srt.sv
+// eul_trk
+rtl/eul_trk.sv
+// eul_gdl
+rtl/eul_gdl.sv
+// eul_tcs
+rtl/eul_tcs.sv
+// eul_daq
+rtl/eul_daq.sv
+// eul_csr
+rtl/eul_csr.sv
+rtl/eul_top.sv
