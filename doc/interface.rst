@@ -194,8 +194,8 @@ Trigger-enable is low after reset. For each crossing ``n``:
 
 * it is low if a resync is applied at ``n``;
 * otherwise it is high if it was high for crossing ``n-1``;
-* otherwise it is high if, in the cycle before ``t_n``, the link was ready
-  (see Lane lock) and every table clear after reset had finished.
+* otherwise it is high if the link is ready in cycle ``t_n - 1`` (see
+  Lane lock) and every table clear after reset has finished by then.
 
 Because the link is ready only after lanes have locked on frames that follow
 an orbit marker applied after the last reset or lock drop, trigger-enable is
@@ -331,27 +331,31 @@ as received, whatever ``lane_valid_i`` was.
 Lane lock
 ~~~~~~~~~
 
-The link is aligned from the start of a crossing whose tag has its first
-flag set. Alignment is cleared by reset and by a resync's lock drop.
+The link is aligned from cycle ``t_M`` on, where ``M`` is a crossing whose
+tag has its first flag set. Alignment ends at reset and at a resync's lock
+drop in cycle ``t_T + 14``.
 
 An unlocked lane hunts while the link is aligned. A word at the pins in
-cycle ``t`` with valid high and side bit ``S[0]`` position (bit 32) set
-starts a candidate frame if no candidate is in progress on that lane and the
-phase of ``t`` is not marked bad. The phase of ``t`` is ``t - t_C``, where
-``C`` is the latest crossing that started at or before ``t``. The candidate
-is the ten words from ``t`` to ``t+9``. It passes when every word has valid
-high, the CRC matches, and its crossing number ``X`` gives a skew from 0 to
-12: ``s = t - t_C`` when ``X`` equals ``C``'s number, ``s = t - t_C + 10``
-when ``X`` equals ``C``'s number minus 1 modulo 4096. Any other ``X`` fails.
+cycle ``t``, in which the link is aligned, with valid high and the
+``S[0]`` position (bit 32) set, starts a candidate frame if no candidate is
+in progress on that lane and the phase of ``t`` is not marked bad. The phase
+of ``t`` is ``t - t_C``, where ``C`` is the latest crossing that started at
+or before ``t``. The candidate is the ten words from ``t`` to ``t+9``. It
+passes when every word has valid high, the CRC matches, and its crossing
+number ``X`` gives a skew from 0 to 12: ``s = t - t_C`` when ``X`` equals
+``C``'s number, ``s = t - t_C + 10`` when ``X`` equals ``C``'s number minus
+1 modulo 4096. Any other ``X`` fails.
 
-A passing candidate locks the lane with skew ``s``, and the lane takes part
-from crossing ``X + 1``. A failing candidate marks its phase bad and the
-lane goes on hunting, so a data word that looks like a frame start cannot
-hold the lane at the wrong word. When all ten phases are marked bad, every
-mark is cleared. Marks are cleared when the lane locks and at a lock drop.
+A passing candidate locks the lane with skew ``s`` in cycle ``t + 11``. The
+lane is then locked in every cycle until a lock drop, and it takes part from
+crossing ``X + 1``. A failing candidate marks its phase bad and the lane
+goes on hunting, so a data word that looks like a frame start cannot hold
+the lane at the wrong word. When all ten phases are marked bad, every mark
+is cleared. Marks are cleared when the lane locks and at a lock drop. A
+candidate still in progress at a lock drop is abandoned.
 
-The link is ready while it is aligned and every lane enabled in
-``LANE_EN`` is locked.
+The link is ready in cycle ``c`` when, in cycle ``c - 1``, it was aligned
+and every lane then enabled in ``LANE_EN`` was locked.
 
 Frame checks
 ~~~~~~~~~~~~
@@ -375,9 +379,10 @@ clear meet in the same cycle, the error wins.
 Taking part
 ~~~~~~~~~~~
 
-A lane takes part in crossing ``n`` when, at the read of word 0 of ``n``,
-it is enabled in ``LANE_EN``, locked with its lock taking effect at or
-before ``n``, and not masked by an error of a crossing before ``n``. A lane
+A lane takes part in crossing ``n`` when, at the read of word 0 of ``n``
+(cycle ``t_n + 14``), it is enabled in ``LANE_EN``, locked on the frame of
+a crossing before ``n``, and not masked by an error of a crossing before
+``n``. A lane
 that does not take part delivers zero payloads for all ten words of ``n``:
 zero towers on a calorimeter lane and invalid objects on a track or muon
 lane.
@@ -878,9 +883,10 @@ PS_CLEAR and CNT_CLEAR act two cycles after the write completes. Their order
 against a crossing whose decision is in flight is free, so software issues
 them while the algorithms and lanes concerned are idle. A write to
 ``LANE_EN`` takes effect at the first word-0 read at least two cycles after
-the write completes. A SWAP write that completes at least two cycles before
-a crossing start at which a marker is applied takes effect at that
-crossing.
+the write completes. A SWAP write that completes in cycle ``c`` takes effect at the
+first crossing start at or after ``c + 2`` at which a marker is applied.
+``LANE_EN`` and ``LANE_ERR`` writes act on lane readiness from cycle
+``c + 1``.
 
 Configuration banks
 ~~~~~~~~~~~~~~~~~~~

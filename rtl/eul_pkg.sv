@@ -351,6 +351,7 @@ package eul_pkg;
   // table access from eul_csr to the unit owning the table
   typedef struct packed {
     logic req;
+    logic bank;
     logic we;
     logic [TblAddrW-1:0] addr;
     logic [31:0] wdata;
