@@ -1,0 +1,254 @@
+#ifndef EUL_REGS_H
+#define EUL_REGS_H
+
+/* byte offsets on the APB bus, registers are 32 bits wide */
+
+/* global registers */
+#define EUL_REG_ID 0x0000u
+#define EUL_REG_CTRL 0x0004u
+#define EUL_REG_STATUS 0x0008u
+#define EUL_REG_EVENTS 0x000Cu
+#define EUL_REG_XING 0x0010u
+#define EUL_REG_ORBIT 0x0014u
+#define EUL_REG_EVENT_CNT 0x0018u
+#define EUL_REG_DEAD_CNT 0x001Cu
+#define EUL_REG_LANE_EN(i) (0x0020u + 4u * (unsigned)(i))
+#define EUL_REG_LANE_LOCK(i) (0x0030u + 4u * (unsigned)(i))
+#define EUL_REG_LANE_ERR(i) (0x0040u + 4u * (unsigned)(i))
+#define EUL_REG_LANE_MASK(i) (0x0050u + 4u * (unsigned)(i))
+#define EUL_REG_LANE_EN0 EUL_REG_LANE_EN(0)
+#define EUL_REG_LANE_EN1 EUL_REG_LANE_EN(1)
+#define EUL_REG_LANE_EN2 EUL_REG_LANE_EN(2)
+#define EUL_REG_LANE_LOCK0 EUL_REG_LANE_LOCK(0)
+#define EUL_REG_LANE_LOCK1 EUL_REG_LANE_LOCK(1)
+#define EUL_REG_LANE_LOCK2 EUL_REG_LANE_LOCK(2)
+#define EUL_REG_LANE_ERR0 EUL_REG_LANE_ERR(0)
+#define EUL_REG_LANE_ERR1 EUL_REG_LANE_ERR(1)
+#define EUL_REG_LANE_ERR2 EUL_REG_LANE_ERR(2)
+#define EUL_REG_LANE_MASK0 EUL_REG_LANE_MASK(0)
+#define EUL_REG_LANE_MASK1 EUL_REG_LANE_MASK(1)
+#define EUL_REG_LANE_MASK2 EUL_REG_LANE_MASK(2)
+#define EUL_LANE_STAT_BASE 0x0100u
+#define EUL_LANE_STAT(l) (EUL_LANE_STAT_BASE + 4u * (unsigned)(l))
+#define EUL_REG_LANE_STAT(l) EUL_LANE_STAT(l)
+
+#define EUL_NUM_LANES 76u
+#define EUL_NUM_LANE_WORDS 3u
+
+/* lane bit l sits in word l / 32 at bit l % 32 */
+#define EUL_LANE_WORD(l) ((unsigned)(l) >> 5)
+#define EUL_LANE_BIT(l) (1u << ((unsigned)(l) & 31u))
+#define EUL_LANE_EN2_MASK 0x00000FFFu
+
+/* reset values */
+#define EUL_ID_VALUE 0x45554C31u
+#define EUL_RST_ID EUL_ID_VALUE
+#define EUL_RST_CTRL 0x00000000u
+#define EUL_RST_EVENTS 0x00000000u
+#define EUL_RST_XING 0x00000000u
+#define EUL_RST_ORBIT 0x00000000u
+#define EUL_RST_EVENT_CNT 0x00000000u
+#define EUL_RST_DEAD_CNT 0x00000000u
+#define EUL_RST_LANE_EN0 0xFFFFFFFFu
+#define EUL_RST_LANE_EN1 0xFFFFFFFFu
+#define EUL_RST_LANE_EN2 0x00000FFFu
+#define EUL_RST_LANE_LOCK 0x00000000u
+#define EUL_RST_LANE_ERR 0x00000000u
+#define EUL_RST_LANE_MASK 0x00000000u
+#define EUL_RST_LANE_STAT 0x00000000u
+
+/* CTRL */
+#define EUL_CTRL_SWAP_SHIFT 0u
+#define EUL_CTRL_SWAP (1u << 0)
+#define EUL_CTRL_PS_CLEAR_SHIFT 1u
+#define EUL_CTRL_PS_CLEAR (1u << 1)
+#define EUL_CTRL_CNT_CLEAR_SHIFT 2u
+#define EUL_CTRL_CNT_CLEAR (1u << 2)
+
+/* STATUS */
+#define EUL_STATUS_ACTIVE_BANK_SHIFT 0u
+#define EUL_STATUS_ACTIVE_BANK (1u << 0)
+#define EUL_STATUS_SWAP_PENDING_SHIFT 1u
+#define EUL_STATUS_SWAP_PENDING (1u << 1)
+#define EUL_STATUS_TABLES_CLEARING_SHIFT 2u
+#define EUL_STATUS_TABLES_CLEARING (1u << 2)
+#define EUL_STATUS_TRIG_EN_SHIFT 3u
+#define EUL_STATUS_TRIG_EN (1u << 3)
+#define EUL_STATUS_LINK_READY_SHIFT 4u
+#define EUL_STATUS_LINK_READY (1u << 4)
+#define EUL_STATUS_DERAND_BUSY_SHIFT 5u
+#define EUL_STATUS_DERAND_BUSY (1u << 5)
+#define EUL_STATUS_RECORDS_SHIFT 8u
+#define EUL_STATUS_RECORDS_MASK (0xFu << 8)
+
+/* EVENTS */
+#define EUL_EVENTS_MARKER_OFF_SHIFT 0u
+#define EUL_EVENTS_MARKER_OFF (1u << 0)
+#define EUL_EVENTS_RESYNC_OFF_SHIFT 1u
+#define EUL_EVENTS_RESYNC_OFF (1u << 1)
+#define EUL_EVENTS_STROBE_ERR_SHIFT 2u
+#define EUL_EVENTS_STROBE_ERR (1u << 2)
+#define EUL_EVENTS_MASK 0x7u
+
+/* XING */
+#define EUL_XING_NUM_SHIFT 0u
+#define EUL_XING_NUM_MASK 0xFFFu
+
+/* LANE_STAT */
+#define EUL_LANE_STAT_SKEW_SHIFT 0u
+#define EUL_LANE_STAT_SKEW_MASK 0xFu
+#define EUL_LANE_STAT_LOCKED_SHIFT 4u
+#define EUL_LANE_STAT_LOCKED (1u << 4)
+#define EUL_LANE_STAT_MASKED_SHIFT 5u
+#define EUL_LANE_STAT_MASKED (1u << 5)
+#define EUL_LANE_STAT_ERROR_SHIFT 6u
+#define EUL_LANE_STAT_ERROR (1u << 6)
+#define EUL_LANE_STAT_ERR_CNT_SHIFT 16u
+#define EUL_LANE_STAT_ERR_CNT_MASK (0xFFFFu << 16)
+
+/* bank windows */
+#define EUL_SHADOW_BASE 0x1000u
+#define EUL_ACTIVE_BASE 0x2000u
+#define EUL_BANK_SIZE 0x1000u
+
+/* bank register offsets, relative to a bank window */
+#define EUL_BANK_CAL_OCC_THR 0x000u
+#define EUL_BANK_CAL_GAIN(r) (0x004u + 4u * (unsigned)(r))
+#define EUL_BANK_EGC_SEED_THR 0x060u
+#define EUL_BANK_EGC_CUTS 0x064u
+#define EUL_BANK_JET_THR 0x080u
+#define EUL_BANK_JET_PU_DENSITY(q) (0x084u + 4u * (unsigned)(q))
+#define EUL_BANK_SUM_HT_JET_THR 0x0A0u
+#define EUL_BANK_SUM_ET_THR(t) (0x0C0u + 4u * (unsigned)(t))
+#define EUL_BANK_SUM_HT_THR(t) (0x0E0u + 4u * (unsigned)(t))
+#define EUL_BANK_SUM_MET2_THR(t) (0x100u + 4u * (unsigned)(t))
+#define EUL_BANK_SUM_MHT2_THR(t) (0x120u + 4u * (unsigned)(t))
+#define EUL_BANK_TRK_WINDOW 0x140u
+#define EUL_BANK_TRK_RATIO 0x144u
+#define EUL_BANK_MUO_PT_THR(t) (0x160u + 4u * (unsigned)(t))
+#define EUL_BANK_MUO_DUP 0x170u
+#define EUL_BANK_MUO_ISO_THR 0x174u
+#define EUL_BANK_GDL_MASK(i) (0x180u + 4u * (unsigned)(i))
+#define EUL_BANK_GDL_MASK0 EUL_BANK_GDL_MASK(0)
+#define EUL_BANK_GDL_MASK1 EUL_BANK_GDL_MASK(1)
+#define EUL_BANK_TCS_RULE(r) (0x1A0u + 4u * (unsigned)(r))
+
+/* bank register counts */
+#define EUL_NUM_RINGS 20u
+#define EUL_NUM_PU_DENSITY 4u
+#define EUL_NUM_SUM_THR 8u
+#define EUL_NUM_MUO_PT_THR 4u
+#define EUL_NUM_GDL_MASK 2u
+#define EUL_NUM_RULES 4u
+
+/* full addresses in the shadow and active windows */
+#define EUL_SHADOW(off) (EUL_SHADOW_BASE + (unsigned)(off))
+#define EUL_ACTIVE(off) (EUL_ACTIVE_BASE + (unsigned)(off))
+
+/* bank register reset values */
+#define EUL_RST_CAL_OCC_THR 0x00000004u
+#define EUL_RST_CAL_GAIN 0x00004040u
+#define EUL_RST_EGC_SEED_THR 0x00000008u
+#define EUL_RST_EGC_CUTS 0x00001008u
+#define EUL_RST_JET_THR 0x00000010u
+#define EUL_RST_JET_PU_DENSITY 0x00000000u
+#define EUL_RST_SUM_HT_JET_THR 0x00000010u
+#define EUL_RST_SUM_ET_THR 0xFFFFFFFFu
+#define EUL_RST_SUM_HT_THR 0xFFFFFFFFu
+#define EUL_RST_SUM_MET2_THR 0xFFFFFFFFu
+#define EUL_RST_SUM_MHT2_THR 0xFFFFFFFFu
+#define EUL_RST_TRK_WINDOW 0x00000404u
+#define EUL_RST_TRK_RATIO 0x00002008u
+#define EUL_RST_MUO_PT_THR 0x000001FFu
+#define EUL_RST_MUO_DUP 0x00000202u
+#define EUL_RST_MUO_ISO_THR 0x00000040u
+#define EUL_RST_GDL_MASK 0x00000000u
+#define EUL_RST_TCS_RULE 0x00000000u
+
+/* bank register fields */
+#define EUL_CAL_OCC_THR_SHIFT 0u
+#define EUL_CAL_OCC_THR_MASK 0xFFu
+#define EUL_CAL_GAIN_EM_SHIFT 0u
+#define EUL_CAL_GAIN_EM_MASK 0x00FFu
+#define EUL_CAL_GAIN_HAD_SHIFT 8u
+#define EUL_CAL_GAIN_HAD_MASK 0xFF00u
+#define EUL_EGC_SEED_THR_SHIFT 0u
+#define EUL_EGC_SEED_THR_MASK 0x3FFu
+#define EUL_EGC_CUTS_HAD_FRAC_SHIFT 0u
+#define EUL_EGC_CUTS_HAD_FRAC_MASK 0x00FFu
+#define EUL_EGC_CUTS_ISO_FRAC_SHIFT 8u
+#define EUL_EGC_CUTS_ISO_FRAC_MASK 0xFF00u
+#define EUL_JET_THR_SHIFT 0u
+#define EUL_JET_THR_MASK 0xFFFFu
+#define EUL_JET_PU_DENSITY_BIN_SHIFT(b) (8u * (unsigned)(b))
+#define EUL_JET_PU_DENSITY_BIN_MASK(b) (0xFFu << (8u * (unsigned)(b)))
+#define EUL_SUM_HT_JET_THR_SHIFT 0u
+#define EUL_SUM_HT_JET_THR_MASK 0xFFFFu
+#define EUL_TRK_WINDOW_DETA_SHIFT 0u
+#define EUL_TRK_WINDOW_DETA_MASK 0x0000007Fu
+#define EUL_TRK_WINDOW_DPHI_SHIFT 8u
+#define EUL_TRK_WINDOW_DPHI_MASK 0x0000FF00u
+#define EUL_TRK_WINDOW_QMIN_SHIFT 16u
+#define EUL_TRK_WINDOW_QMIN_MASK 0x00070000u
+#define EUL_TRK_RATIO_LO_SHIFT 0u
+#define EUL_TRK_RATIO_LO_MASK 0x00FFu
+#define EUL_TRK_RATIO_HI_SHIFT 8u
+#define EUL_TRK_RATIO_HI_MASK 0xFF00u
+#define EUL_MUO_PT_THR_SHIFT 0u
+#define EUL_MUO_PT_THR_MASK 0x1FFu
+#define EUL_MUO_DUP_DETA_SHIFT 0u
+#define EUL_MUO_DUP_DETA_MASK 0x007Fu
+#define EUL_MUO_DUP_DPHI_SHIFT 8u
+#define EUL_MUO_DUP_DPHI_MASK 0xFF00u
+#define EUL_MUO_ISO_THR_SHIFT 0u
+#define EUL_MUO_ISO_THR_MASK 0xFFFFu
+#define EUL_TCS_RULE_WINDOW_SHIFT 0u
+#define EUL_TCS_RULE_WINDOW_MASK 0x000001FFu
+#define EUL_TCS_RULE_COUNT_SHIFT 16u
+#define EUL_TCS_RULE_COUNT_MASK 0x00FF0000u
+
+/* tables, shadow bank only */
+#define EUL_TBL_CAL_MASK 0x4000u
+#define EUL_TBL_CAL_MASK_WORDS 80u
+#define EUL_TBL_CAL_PU 0x4800u
+#define EUL_TBL_CAL_PU_WORDS 320u
+#define EUL_TBL_GDL_COND 0x6000u
+#define EUL_TBL_GDL_COND_WORDS 256u
+#define EUL_TBL_GDL_ALGO 0x7000u
+#define EUL_TBL_GDL_ALGO_WORDS 256u
+#define EUL_TBL_CAL_MASK_WORD(w) (EUL_TBL_CAL_MASK + 4u * (unsigned)(w))
+#define EUL_TBL_CAL_PU_WORD(w) (EUL_TBL_CAL_PU + 4u * (unsigned)(w))
+#define EUL_TBL_GDL_COND_WORD(w) (EUL_TBL_GDL_COND + 4u * (unsigned)(w))
+#define EUL_TBL_GDL_ALGO_WORD(w) (EUL_TBL_GDL_ALGO + 4u * (unsigned)(w))
+
+/* CAL_MASK word 8k + q covers row k, columns 8q..8q+7 */
+#define EUL_CAL_MASK_INDEX(row, q) (8u * (unsigned)(row) + (unsigned)(q))
+#define EUL_CAL_MASK_DEAD_BIT(i, p) (4u * (unsigned)(i) + 2u * (unsigned)(p))
+#define EUL_CAL_MASK_HOT_BIT(i, p) (4u * (unsigned)(i) + 2u * (unsigned)(p) + 1u)
+
+/* CAL_PU word 16r + bin */
+#define EUL_CAL_PU_INDEX(ring, bin) (16u * (unsigned)(ring) + (unsigned)(bin))
+#define EUL_CAL_PU_EM_SHIFT 0u
+#define EUL_CAL_PU_EM_MASK 0x00FFu
+#define EUL_CAL_PU_HAD_SHIFT 8u
+#define EUL_CAL_PU_HAD_MASK 0xFF00u
+
+/* GDL_COND condition i: low word 2i, high word 2i + 1 */
+#define EUL_GDL_COND_LO(i) (2u * (unsigned)(i))
+#define EUL_GDL_COND_HI(i) (2u * (unsigned)(i) + 1u)
+
+/* GDL_ALGO algorithm a at word 4a + j */
+#define EUL_GDL_ALGO_INDEX(a, j) (4u * (unsigned)(a) + (unsigned)(j))
+#define EUL_GDL_ALGO_COND 0u
+#define EUL_GDL_ALGO_VETO 1u
+#define EUL_GDL_ALGO_TRUTH 2u
+#define EUL_GDL_ALGO_PRESCALE 3u
+#define EUL_GDL_ALGO_C0_SHIFT 0u
+#define EUL_GDL_ALGO_C1_SHIFT 8u
+#define EUL_GDL_ALGO_C2_SHIFT 16u
+#define EUL_GDL_ALGO_C3_SHIFT 24u
+#define EUL_GDL_ALGO_CN_MASK 0x7Fu
+#define EUL_GDL_ALGO_VETO_MASK 0x7Fu
+#define EUL_GDL_ALGO_PRESCALE_MASK 0x00FFFFFFu
+
+#endif
