@@ -1,0 +1,210 @@
+Eulachon-L1T architecture
+=========================
+
+Eulachon-L1T makes one Level-1 accept or reject for every bunch crossing at a
+fixed latency. It runs on one 400 MHz clock, and a crossing is ten cycles
+long. The calorimeter grid is never held as a frame. Lane ``c`` carries
+column ``c`` and word ``k`` carries rings ``2k`` and ``2k+1``, so a crossing
+arrives as ten rows of two rings across all 64 columns. Every stage takes one
+row per cycle and is busy in every cycle. Nothing in the decision path waits,
+so the latency is constant by construction and no input is ever stalled.
+
+The mechanisms for the electron tower type, the best track chosen by a
+maximum tree with a flag above pT, the good, mismatch and no-track
+categories, the larger code kept at region boundaries, counting objects above
+thresholds and the decision blocks with a preliminary accept, a prescaler and
+a final OR follow Level 1 Trigger Decision Design for the SDC (sections 4.1,
+5.1 and 8.2).
+
+Units
+-----
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Function
+     - Main storage
+     - Flop budget
+   * - ``eul_lnk``
+     - 76 lane receivers: elastic buffer, CRC-checked lock, crossing-number
+       alignment, CRC-16-CCITT, lane masking, lane status
+     - one 16 x 35 register file per lane
+     - 12k
+   * - ``eul_cal``
+     - decode, per-ring gain, dead and hot masks, occupancy, per-ring
+       pile-up subtraction
+     - mask and pile-up tables, one RAM set per bank
+     - 18k
+   * - ``eul_egc``
+     - 3x3 local maxima, 2x2 clusters, hadronic fraction and 5x5 isolation
+       cuts
+     - two-row line buffer
+     - 26k
+   * - ``eul_jet``
+     - super-towers, central-sum local maxima, 4x4 window energies,
+       area-scaled pile-up
+     - super-tower line buffer
+     - 10k
+   * - ``eul_sum``
+     - ET, Ex, Ey, HT, jet vector sums, squared missing-energy thresholds
+     - column accumulators, ping-pong
+     - 6k
+   * - ``eul_muo``
+     - muon decode, pT codes, duplicate removal, isolation
+     - two candidate sets
+     - 7k
+   * - ``eul_srt``
+     - three streaming rank sorters (12 e/gamma, 12 jets, 8 muons)
+     - interleaved running lists
+     - 17k
+   * - ``eul_trk``
+     - track replay against the 12 sorted clusters, categories
+     - track ring in a 1R1W RAM
+     - 7k
+   * - ``eul_gdl``
+     - 128 conditions on 16 engines, 64 algorithms, prescalers, mask,
+       final OR
+     - condition and algorithm tables, one RAM set per bank
+     - 24k
+   * - ``eul_tcs``
+     - crossing and orbit counters, crossing tag, trigger-enable, vetoes,
+       trigger rules, L1A
+     - accept history
+     - 6k
+   * - ``eul_daq``
+     - slots, eight-record derandomizer, AXI4-Stream output
+     - one single-port RAM
+     - 5k
+   * - ``eul_csr``
+     - APB4 slave, banks A and B, swap and copy, table access, status
+     - register banks
+     - 5k
+
+The budgets add up to 143k against the limit of 150,000 flip-flops outside
+RAM macros. ``make synth`` reports the count that counts.
+
+Common code sits in ``eul_pkg`` and a few wrappers: ``eul_ram_1r1w``,
+``eul_ram_1rw``, ``eul_rst_sync`` and the assertion macros in
+``eul_assert.svh``. ``eul_top`` only connects units.
+
+Data flow
+---------
+
+::
+
+   64 cal lanes -+              +-> eul_egc -> eul_srt(eg) -> eul_trk ---+
+    8 trk lanes -+-> eul_lnk -> eul_cal -> eul_jet -> eul_srt(jet) ------+-> eul_gdl -> eul_tcs -> L1A
+    4 muo lanes -+     |  |          |  \-> eul_muo -> eul_srt(mu) -------+      |           |
+                       |  |          +---> eul_sum <- (jet rows) ---------+      v           v
+                       |  +-> tracks to eul_trk                               eul_daq <-----+-> AXI4-Stream
+                       +----> muon words to eul_muo                eul_csr <-> APB4, every unit
+
+Between units, data moves as fixed-latency streams with no handshake. A row
+stream carries a valid bit, the row index and the crossing tag. A list (the
+sorted objects, the sums, the categories, the algorithm results) carries a
+one-cycle valid and holds its data until the next crossing's list. Every
+object carries its own valid bit, so an empty slot is never mistaken for an
+object at position zero. Consumers assert that rows arrive in order, back to
+back, with one tag, and that each stream lands at its scheduled cycle.
+
+Schedule
+--------
+
+Each result of crossing ``n`` lands at a fixed cycle after its strobe. The
+constants are in ``eul_pkg``, and each unit pads its own pipeline to meet
+them.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Result
+     - Cycle
+   * - frame start at the lane pins
+     - 0 to 12
+   * - word 0 read from the lane buffers
+     - 14
+   * - aligned rows from ``eul_lnk``
+     - 16 to 25
+   * - lane errors of the crossing
+     - 25
+   * - tower rows from ``eul_cal``
+     - 23 to 32
+   * - super-tower rows to ``eul_muo``
+     - 25 to 34
+   * - e/gamma candidate rows
+     - 33 to 42
+   * - jet rows
+     - 37 to 46
+   * - muon candidate set
+     - 38
+   * - sorted muons, e/gamma and jets
+     - 46, 55, 60
+   * - sums and their threshold bits
+     - 62
+   * - e/gamma with track categories
+     - 71
+   * - trigger vector to ``eul_daq``
+     - 72
+   * - algorithm bits and final OR
+     - 88
+   * - L1A at the output (``L``)
+     - 96
+
+A stage holds at most one adder of up to 24 bits and a select, a comparator
+and a select, or a 16x16 multiply. Configuration and control that fan out to
+64 or more sites are registered near their users.
+
+Storage
+-------
+
+.. list-table::
+   :header-rows: 1
+
+   * - Storage
+     - Organization
+     - ASAP7 macro
+   * - lane buffers
+     - 76 x 16 x 35, written and read in the same cycle
+     - register file per lane
+   * - calorimeter masks
+     - 10 rows of 256 bits per bank
+     - register file tiles per bank
+   * - calorimeter pile-up
+     - even and odd rings, 10 rows of 16 bins x 16 bits per bank
+     - register file tiles per bank
+   * - track store
+     - 80 tracks per crossing, ring over the crossings in flight
+     - register file tiles
+   * - condition and algorithm tables
+     - 8 rows per bank, one row per engine cycle
+     - register file tiles per bank
+   * - slots and records
+     - twelve slots of six 256-bit words
+     - two ``fakeram7_64x256``
+
+The RAM wrappers carry a behavioural model for simulation and an ASAP7
+mapping, selected by ``EUL_ASAP7``, for synthesis. A pipeline read never
+waits for a RAM port, and nothing depends on RAM contents at power-up.
+
+Configuration
+-------------
+
+Every configuration register and table exists in banks A and B. The crossing
+tag names the bank, and every stage reads the bank of the crossing it is
+processing, so a change takes effect at one crossing everywhere. APB reaches
+only the shadow bank, whose read port the pipeline never uses, so a table
+access is never held off by the pipeline. After a swap at an orbit marker
+has drained, the new active bank is copied into the shadow bank: registers in
+one cycle, and tables in one crossing, by writing each row that the pipeline
+reads into the other bank.
+
+Verification
+------------
+
+One C++ model of the chip, written from the interface specification, steps
+with exactly the pins the design samples and predicts every decision, record
+and register response. A Verilator harness drives the 76 lanes from seeded
+generators, applies skew, lane errors and backpressure, and compares every
+decision and record with the model. ``eul_srt`` and ``eul_egc`` have
+testbenches of their own.

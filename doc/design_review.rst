@@ -1,0 +1,140 @@
+Design review
+=============
+
+The architecture was reviewed against the requirements before design work
+started, and again before the units were built. Each row gives a failing case
+that was worked through the plan, its severity, the change made or the reason
+for none, and the test or run that covers it. Test names are those of the
+regression list in ``dv/tests/cases/regression.txt`` and run under
+``make test``. The status of each covering test is in the README and, where
+it fails, in the known-issues list.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 6 40 8 30 16
+
+   * - ID
+     - Failing case
+     - Severity
+     - Change
+     - Covered by
+   * - R1
+     - Two jets of 40 in single super-towers four super-towers apart in
+       phi. Every window holding one of them sums to 40, so the window sums
+       form one flat plateau and a plain tie rule keeps one corner. HT is
+       halved and a two-jet condition fails. A model that follows the same
+       rule agrees.
+     - high
+     - Jets are local maxima of the central 2x2 super-tower sum, with the
+       4x4 window sum used only as the jet's energy (see J1).
+     - ``jets`` (truth check of both jets and HT)
+   * - R2
+     - A sorting network over 32 candidates needs about 15 compare levels
+       plus a merge, which puts the sorted e/gamma list near cycle 60 and
+       the L1A past 100.
+     - high
+     - Each row is ranked by all-pairs comparison with ties resolved by
+       input order, and interleaved running lists avoid a one-cycle merge
+       loop.
+     - ``test-srt``; ``make synth`` timing of ``eul_srt``
+   * - R3
+     - A one-cycle orbit marker between strobes is never sampled, so every
+       lane sees a crossing-number slip. A marker held for 12 cycles resets
+       the counter twice.
+     - high
+     - Marker and resync are taken on their rising edges and applied at the
+       next crossing start, and an edge off a strobe sets a status flag.
+     - ``r3_marker_phase``
+   * - R4
+     - After start-up, a lane with skew 11 cannot have read its crossing
+       number when word 0 is read, so about 15 columns read zero while
+       trigger-enable is high, which fakes missing ET.
+     - high
+     - Trigger-enable stays low through the crossing at the next marker and
+       until every enabled lane is locked. Locks drop only when word 0 of
+       the first guarded crossing is read.
+     - ``r4_startup_resync``
+   * - R5
+     - A table read waiting for a free port cycle never completes, because
+       the pipeline reads the shared port every cycle.
+     - medium
+     - Each bank has RAMs of its own and APB reaches only the shadow bank.
+     - ``cal_tables`` (bound of 32 cycles under traffic)
+   * - R6
+     - After a swap the shadow bank still holds the reset image, so a
+       one-field change followed by a second swap brings back masked
+       algorithms.
+     - medium
+     - Once the old bank has drained, the active bank is copied into the
+       shadow bank, and writes end with an error until the copy is done.
+     - ``swap``
+   * - R7
+     - A condition word written in the first cycle after reset is zeroed by
+       the hardware clear that follows.
+     - medium
+     - Table accesses wait until the clear is done.
+     - ``cal_tables``, ``reset``
+   * - R8
+     - Crossing n+1's first muon candidate overwrites crossing n's while n's
+       isolation is still running.
+     - medium
+     - Two candidate sets, one built while the other is isolated.
+     - ``muons`` (back-to-back crossings)
+   * - R9
+     - The implied widths put ``eul_egc`` and ``eul_srt`` over their flop
+       budgets and used up the reserve.
+     - medium
+     - Rate counters and DAQ slots moved to RAM, budgets redone to 143k.
+     - ``make synth`` flop count
+   * - R10
+     - ``eul_trk`` needs 16 cycles and a jet row needs the following row, so
+       the first latency table was short.
+     - medium
+     - The schedule was rebuilt from stage counts and the algorithms are
+       evaluated in one pass. L is 96.
+     - every top-level test measures L on every crossing
+   * - R11
+     - After a CRC error on a track lane its slots read as tracks with pT 0
+       at eta 0 and phi 0, so a photon in ring 0 near column 0 is called a
+       mismatch.
+     - low
+     - Every object has a valid bit, a lane that does not take part
+       delivers invalid objects, and the window flag needs a valid track.
+     - ``r11_track_crc``
+   * - J1
+     - One super-tower row with 100 in column 4, 1 in column 5 and 100 in
+       column 8. With local maxima of window sums and the central sum only
+       as a tie-break, window 5 loses to 4, window 6 to 5 and windows 7 and
+       8 to their lower neighbours, so the second jet is never reported.
+     - high
+     - Local maxima are taken on the central sum, with position breaking
+       ties, and windows overhang both eta edges so that every super-tower
+       can be central.
+     - ``jets`` (deposit between two jets, truth check)
+   * - J2
+     - An unlocked lane locks on a data word whose start-flag position is
+       set. With a crossing number and CRC that happen to fit, it locks at
+       the wrong word, fails its next check and is masked until software
+       acts.
+     - high
+     - A candidate locks only when its CRC and crossing number pass. A
+       failing candidate marks its phase bad and the hunt goes on, so it
+       never masks the lane. Trigger-enable rises only when every enabled
+       lane is locked.
+     - ``false_lock``
+   * - J3
+     - A resync applied one crossing before an orbit marker drops the locks
+       after the marker's frames have started, so skew 0 to 3 lanes wait a
+       whole orbit while trigger-enable rises with the next crossing.
+     - high
+     - The lock drop also clears the alignment, so a marker applied at the
+       resync's crossing or the next one does not end the guard.
+     - ``r4_startup_resync``
+   * - J4
+     - Sixteen hot towers of one ring are masked, but their codes still
+       raise the ring's occupancy to 16, so pile-up for 25% occupancy is
+       subtracted from the live towers and from the jets.
+     - medium
+     - Masked towers are excluded from the occupancy that feeds the
+       pile-up table and the jet density.
+     - ``cal_tables``
