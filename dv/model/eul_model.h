@@ -1,0 +1,469 @@
+#ifndef EUL_MODEL_H
+#define EUL_MODEL_H
+
+#include <array>
+#include <bitset>
+#include <cstdint>
+#include <deque>
+#include <functional>
+#include <map>
+#include <utility>
+#include <vector>
+
+namespace eul {
+
+constexpr int kNumLanes = 76;
+constexpr int kCalLanes = 64;
+constexpr int kTrackLane0 = 64;
+constexpr int kMuonLane0 = 72;
+constexpr int kRings = 20;
+constexpr int kCols = 64;
+constexpr int kRows = 10;
+constexpr int kEgcSlots = 32;
+constexpr int kStCols = 32;
+constexpr int kJetSlots = 16;
+constexpr int kTracks = 80;
+constexpr int kMuons = 16;
+constexpr int kSortedEg = 12;
+constexpr int kSortedJets = 12;
+constexpr int kSortedMuons = 8;
+constexpr int kNumConds = 128;
+constexpr int kNumAlgos = 64;
+constexpr int kXingCycles = 10;
+constexpr int kLatency = 96;
+constexpr int kRecordBeats = 24;
+constexpr int kMaxHeld = 6;
+constexpr int kPuBins = 16;
+
+namespace calc {
+
+// calorimeter
+uint32_t decode(uint8_t code);
+
+struct Tower {
+  uint16_t em = 0;
+  uint16_t had = 0;
+};
+using TowerGrid = std::array<std::array<Tower, kCols>, kRings>;  // [ring][column]
+using CodeGrid = std::array<std::array<uint8_t, kCols>, kRings>;
+using Occupancy = std::array<uint8_t, kRings>;
+
+struct CalConfig {
+  uint8_t occ_thr = 4;
+  std::array<uint8_t, kRings> em_gain{};
+  std::array<uint8_t, kRings> had_gain{};
+  std::array<std::array<bool, kCols>, kRings> dead{};
+  std::array<std::array<bool, kCols>, kRings> hot{};
+  std::array<std::array<uint8_t, kPuBins>, kRings> pu_em{};
+  std::array<std::array<uint8_t, kPuBins>, kRings> pu_had{};
+};
+
+struct CalResult {
+  TowerGrid towers;
+  Occupancy occ{};
+};
+
+CalResult calorimeter(const CodeGrid& em_code, const CodeGrid& had_code, const CalConfig& cfg);
+
+// e/gamma
+struct EgcConfig {
+  uint16_t seed_thr = 8;
+  uint8_t had_frac = 8;
+  uint8_t iso_frac = 16;
+};
+
+struct EgCand {
+  bool valid = false;
+  uint8_t eta = 0;   // seed ring
+  uint8_t phi = 0;   // seed column
+  uint16_t et = 0;   // cluster EM sum
+};
+using EgcRows = std::array<std::array<EgCand, kEgcSlots>, kRows>;
+
+bool egc_seed(const TowerGrid& g, int r, int c, uint16_t seed_thr);
+EgcRows egc(const TowerGrid& g, const EgcConfig& cfg);
+
+// jets
+using StGrid = std::array<std::array<uint16_t, kStCols>, kRows>;  // [row i][column j]
+
+struct JetConfig {
+  uint16_t thr = 16;
+  std::array<uint8_t, kPuBins> density{};
+};
+
+struct Jet {
+  bool valid = false;
+  uint8_t eta = 0;   // position row i
+  uint8_t phi = 0;   // position column j
+  uint32_t et = 0;
+};
+using JetRows = std::array<std::array<Jet, kJetSlots>, kRows>;
+
+StGrid super_towers(const TowerGrid& g);
+uint32_t jet_central(const StGrid& st, int i, int j);
+uint32_t jet_window(const StGrid& st, int i, int j);
+bool jet_local_max(const StGrid& st, int i, int j);
+uint32_t jet_et(const StGrid& st, const Occupancy& occ, const JetConfig& cfg, int i, int j);
+JetRows jets(const StGrid& st, const Occupancy& occ, const JetConfig& cfg);
+JetRows jets(const TowerGrid& g, const Occupancy& occ, const JetConfig& cfg);
+
+// energy sums
+struct SumConfig {
+  uint16_t ht_jet_thr = 16;
+  std::array<uint32_t, 8> et_thr{};
+  std::array<uint32_t, 8> ht_thr{};
+  std::array<uint32_t, 8> met2_thr{};
+  std::array<uint32_t, 8> mht2_thr{};
+};
+
+struct Sums {
+  uint32_t et = 0;
+  int32_t ex = 0;
+  int32_t ey = 0;
+  uint32_t ht = 0;
+  int32_t htx = 0;
+  int32_t hty = 0;
+  uint32_t met2 = 0;
+  uint32_t mht2 = 0;
+  uint32_t bits = 0;
+};
+
+int32_t tower_cos(int c);  // Kc
+int32_t tower_sin(int c);  // Sc
+int32_t jet_cos(int m);    // Jm
+Sums sums(const TowerGrid& g, const JetRows& jets, const SumConfig& cfg);
+
+// muons
+struct Muon {
+  bool valid = false;
+  uint8_t quality = 0;
+  bool charge = false;
+  uint8_t phi = 0;
+  uint8_t eta = 0;
+  uint16_t pt = 0;
+  uint8_t code = 0;
+  bool isolated = false;
+  bool duplicate = false;
+};
+using MuonSet = std::array<Muon, kMuons>;  // index 4 * lane + candidate
+
+struct MuonConfig {
+  std::array<uint16_t, 4> pt_thr{};
+  uint8_t dup_deta = 2;
+  uint8_t dup_dphi = 2;
+  uint16_t iso_thr = 64;
+};
+
+uint8_t muon_code(uint16_t pt, const MuonConfig& cfg);
+uint32_t muon_iso_sum(const StGrid& st, uint8_t eta, uint8_t phi);
+// codes, duplicate removal and isolation; removed candidates come back invalid with duplicate set
+MuonSet muons(const MuonSet& in, const StGrid& st, const MuonConfig& cfg);
+
+// sorting
+std::vector<int> sort_desc(const std::vector<uint32_t>& key, const std::vector<bool>& valid, int n_out);
+std::array<EgCand, kSortedEg> sort_egc(const EgcRows& rows);
+std::array<Jet, kSortedJets> sort_jets(const JetRows& rows);
+std::array<Muon, kSortedMuons> sort_muons(const MuonSet& mu);
+
+// track matching
+struct Track {
+  bool valid = false;
+  uint8_t quality = 0;
+  bool charge = false;
+  uint8_t phi = 0;
+  uint8_t eta = 0;
+  uint16_t pt = 0;
+};
+using TrackSet = std::array<Track, kTracks>;  // index 10 * (lane - 64) + word
+
+struct TrkConfig {
+  uint8_t deta = 4;
+  uint8_t dphi = 4;
+  uint8_t qmin = 0;
+  uint8_t ratio_lo = 8;
+  uint8_t ratio_hi = 32;
+};
+
+uint8_t track_category(const EgCand& e, const TrackSet& tracks, const TrkConfig& cfg);
+std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
+                                                const TrkConfig& cfg);
+
+// decision
+struct Lists {
+  std::array<EgCand, kSortedEg> eg{};
+  std::array<uint8_t, kSortedEg> cat{};
+  std::array<Jet, kSortedJets> jet{};
+  std::array<Muon, kSortedMuons> mu{};
+  uint32_t sum_bits = 0;
+};
+
+bool condition(uint64_t word, const Lists& lists);
+std::bitset<kNumConds> conditions(const std::array<uint64_t, kNumConds>& table, const Lists& lists);
+
+struct AlgoConfig {
+  std::array<uint8_t, 4> cond{};
+  uint8_t veto = 0;
+  uint32_t truth = 0;
+  uint32_t prescale = 0;  // 24 bits, 8 fraction bits
+};
+
+bool algorithm(const AlgoConfig& a, const std::bitset<kNumConds>& cond);
+// one preliminary accept through a prescaler, returns the pass and updates acc
+bool prescale(uint32_t& acc, uint32_t factor);
+
+// lane words
+uint16_t crc16(const uint8_t* data, size_t len, uint16_t init = 0xFFFF);
+uint16_t crc16_bits(const std::vector<bool>& bits, uint16_t init = 0xFFFF);
+uint16_t frame_crc(const std::array<uint64_t, kRows>& words);  // CRC field ignored
+uint32_t frame_side(const std::array<uint64_t, kRows>& words);  // S[29:0]
+// build the frame of one crossing from ten payloads, with start flag, crossing number and CRC
+std::array<uint64_t, kRows> make_frame(const std::array<uint32_t, kRows>& payload, uint16_t xnum);
+
+}  // namespace calc
+
+// configuration bank
+struct Bank {
+  std::map<uint32_t, uint32_t> reg;           // offset to value, mapped registers only
+  std::array<uint32_t, 80> cal_mask{};
+  std::array<uint32_t, 320> cal_pu{};
+  std::array<uint32_t, 256> gdl_cond{};
+  std::array<uint32_t, 256> gdl_algo{};
+
+  uint32_t get(uint32_t off) const;
+  calc::CalConfig cal() const;
+  calc::EgcConfig egc() const;
+  calc::JetConfig jet() const;
+  calc::SumConfig sum() const;
+  calc::TrkConfig trk() const;
+  calc::MuonConfig muo() const;
+  std::array<uint64_t, kNumConds> conds() const;
+  calc::AlgoConfig algo(int a) const;
+  uint64_t gdl_mask() const;
+  void reset();
+};
+
+// offset of a bank register to its writable bits, or 0 when unmapped
+uint32_t bank_reg_mask(uint32_t off);
+uint32_t bank_reg_reset(uint32_t off);
+
+struct Pins {
+  bool rst_n = false;
+  bool strobe = false, orbit = false, resync = false, daq_busy = false;
+  std::array<uint64_t, kNumLanes> lane_word{};
+  std::array<bool, kNumLanes> lane_valid{};
+};
+
+struct Decision {
+  uint64_t cycle = 0;     // edge at which l1a_valid_o is high
+  bool accept = false;
+  uint16_t xnum = 0;
+  uint64_t algo_post = 0;
+  uint64_t algo_pre = 0;
+  bool final_or = false;
+  bool trig_en = false;
+  uint64_t crossing = 0;  // crossing index since reset
+  bool veto_busy = false, veto_held = false, veto_rule = false;
+};
+
+struct Record {
+  std::array<uint64_t, kRecordBeats> beat{};
+};
+
+// mask has a one for every read data bit whose value the specification fixes at that cycle;
+// err_open is set when the error response itself is left open
+struct ApbResp {
+  bool err = false;
+  uint32_t rdata = 0;
+  uint32_t mask = 0xFFFFFFFFu;
+  bool err_open = false;
+};
+
+struct Tag {
+  uint64_t index = 0;     // crossing index since reset
+  uint64_t start = 0;     // t_n
+  uint16_t xnum = 0;
+  bool first = false;
+  int bank = 0;
+  bool trig_en = false;
+  uint32_t orbit = 0;
+  bool resync = false;
+};
+
+struct CrossingResult {
+  Tag tag;
+  std::bitset<kNumLanes> taking_part;
+  std::bitset<kNumLanes> lane_err;
+  calc::CodeGrid em_code{}, had_code{};
+  calc::CalResult cal;
+  calc::EgcRows egc{};
+  calc::StGrid st{};
+  calc::JetRows jets{};
+  calc::Sums sums;
+  calc::MuonSet muons_in{}, muons{};
+  calc::TrackSet tracks{};
+  calc::Lists lists;
+  std::bitset<kNumConds> cond;
+  uint64_t algo_pre = 0, algo_post = 0;
+  bool final_or = false;
+  bool decided = false;
+  Decision decision;
+};
+
+struct LaneState {
+  bool locked = false;
+  int skew = 0;
+  bool masked = false;
+  bool sticky = false;
+  uint16_t err_count = 0;
+  uint16_t bad_phases = 0;   // bit p marks phase p bad
+  bool hunting = false;      // a candidate is in progress
+  uint64_t cand_start = 0;
+  uint64_t part_from = 0;    // first crossing index it can take part in
+};
+
+// register view of everything that changes without a write
+struct Visible {
+  uint32_t events = 0;
+  uint16_t xing = 0;
+  uint32_t orbit = 0;
+  uint32_t event_cnt = 0;
+  uint32_t dead_cnt = 0;
+  int active_bank = 0;
+  bool swap_pending = false;
+  bool clearing = true;
+  bool trig_en = false;
+  bool link_ready = false;
+  int held = 0;
+  std::array<bool, kNumLanes> locked{}, masked{}, sticky{};
+  std::array<uint8_t, kNumLanes> skew{};
+  std::array<uint16_t, kNumLanes> err_count{};
+};
+
+class Model {
+ public:
+  Model();
+
+  void step(const Pins& p);
+  uint64_t cycle() const { return cycle_; }
+  ApbResp apb_write(uint32_t addr, uint32_t wdata, uint8_t strb);
+  ApbResp apb_read(uint32_t addr);
+  void record_done();
+
+  std::deque<Decision> decisions;
+  std::deque<Record> records;
+
+  // diagnostics
+  bool in_reset() const { return !active_; }
+  const CrossingResult* crossing(uint64_t index) const;  // last 64 crossings
+  const std::deque<CrossingResult>& crossings() const { return history_; }
+  std::function<void(const CrossingResult&)> on_crossing;   // after the decision
+  const LaneState& lane(int l) const { return lanes_[l]; }
+  bool aligned() const { return aligned_; }
+  bool link_ready() const { return ready_; }
+  bool swap_pending() const { return swap_pending_; }
+  int active_bank() const { return active_bank_; }
+  const Bank& bank(int b) const { return banks_[b]; }
+  int held() const { return held_; }
+  uint64_t crossings_started() const { return n_xing_; }
+  bool started() const { return started_; }
+  uint64_t next_start() const { return next_start_; }
+  // earliest and latest cycle of the swap pending clear, both 0 when no swap is in its window
+  std::pair<uint64_t, uint64_t> swap_clear_window() const { return swap_window_; }
+  // last cycle in which the table clear after reset may still run
+  uint64_t clear_done_latest() const { return clear_latest_; }
+  Visible visible_early() const { return early_; }
+  Visible visible_late() const { return late_; }
+
+  // table clear after reset is done within this many cycles of the first active cycle
+  static constexpr int kClearCycles = 31;
+
+ private:
+  struct Event {
+    uint64_t early, late;
+    std::function<void(Visible&)> fn;
+  };
+  struct Cand {
+    bool active = false;
+    uint64_t start = 0;
+  };
+  struct LaneHist {
+    std::array<uint64_t, 32> word{};
+    std::array<bool, 32> valid{};
+  };
+
+  void reset_all();
+  void post(uint64_t early, uint64_t late, std::function<void(Visible&)> fn);
+  void apply_events();
+  void start_crossing();
+  void lane_cycle(int l, const Pins& p);
+  void drop_locks();
+  void read_word(int k);
+  void evaluate(CrossingResult& x);
+  void decide(CrossingResult& x, const Pins& p);
+  uint64_t hist_word(int l, uint64_t t) const;
+  bool hist_valid(int l, uint64_t t) const;
+  bool shadow_open() const;
+  const Tag* tag_at(uint64_t t) const;  // latest crossing started at or before t
+  CrossingResult* find(uint64_t index);
+  uint32_t global_read(uint32_t addr, const Visible& v, bool& err) const;
+
+  uint64_t cycle_ = 0;
+  bool stepped_ = false;
+  int rst_high_ = 0;
+  bool active_ = false;
+  uint64_t first_active_ = 0;
+  uint64_t clear_latest_ = 0;
+
+  bool started_ = false;
+  uint64_t next_start_ = 0;
+  uint64_t n_xing_ = 0;
+  uint16_t xnum_ = 0;
+  uint32_t orbit_ = 0;
+  bool prev_orbit_ = false, prev_resync_ = false;
+  bool marker_pend_ = false, resync_pend_ = false;
+  bool trig_prev_ = false;
+  bool guard_ = false;
+  uint64_t drop_at_ = 0;
+  bool drop_pend_ = false;
+
+  bool aligned_ = false;
+  bool ready_ = false;
+  bool ready_prev_ = false;
+  std::array<LaneState, kNumLanes> lanes_{};
+  std::array<Cand, kNumLanes> cand_{};
+  std::array<LaneHist, kNumLanes> hist_{};
+  std::array<bool, kNumLanes> lane_en_{};       // as written
+  std::array<bool, kNumLanes> lane_en_read_{};  // as used at word-0 reads
+  std::vector<std::pair<uint64_t, std::array<bool, kNumLanes>>> en_pend_;
+  std::vector<std::pair<uint64_t, std::array<bool, kNumLanes>>> clr_pend_;
+
+  std::array<Bank, 2> banks_;
+  int active_bank_ = 0;
+  bool swap_req_ = false;
+  uint64_t swap_req_cycle_ = 0;
+  bool swap_pending_ = false;
+  uint64_t swap_marker_start_ = 0;
+  bool swap_applied_ = false;
+  std::pair<uint64_t, uint64_t> swap_window_{0, 0};
+  int swap_old_bank_ = 0;
+
+  std::deque<Tag> tags_;
+  std::deque<CrossingResult> history_;
+  std::deque<CrossingResult*> pending_;
+
+  std::array<uint32_t, kNumAlgos> acc_{};
+  std::deque<uint64_t> ps_clear_at_, cnt_clear_at_;
+  uint32_t event_cnt_ = 0;
+  uint32_t dead_cnt_ = 0;
+  std::deque<uint8_t> accept_hist_;  // newest first, one per decided crossing
+  int held_ = 0;
+  uint64_t accepted_ = 0;
+  uint64_t done_ = 0;
+
+  Visible early_, late_;
+  std::vector<Event> events_;
+};
+
+}  // namespace eul
+
+#endif
