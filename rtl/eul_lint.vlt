@@ -1,0 +1,7 @@
+`verilator_config
+
+// constants of the shared package that a unit does not use
+lint_off -rule UNUSEDPARAM -file "*/eul_pkg.sv"
+
+// the reset is asynchronous in the flops and the disable condition of every concurrent assertion
+lint_off -rule SYNCASYNCNET
