@@ -1,0 +1,390 @@
+`include "eul_assert.svh"
+
+module eul_trk
+  import eul_pkg::*;
+(
+    input  logic               clk_i,
+    // verilator lint_off SYNCASYNCNET
+    // the assertions sample the reset as their disable condition
+    input  logic               rst_ni,
+    // verilator lint_on SYNCASYNCNET
+    // verilator lint_off UNUSEDSIGNAL
+    // only the track lanes of the row are used here
+    input  lnk_row_t           lnk_row_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  eg_list_t           eg_list_i,
+    input  trk_cfg_t     [1:0] cfg_i,
+    output eg_cat_list_t       eg_cat_o
+);
+
+  // the tracks of crossing n are still being stored XingLag crossings later,
+  // when its sorted list arrives
+  localparam int unsigned ListDelay = TEgSorted - TLnkRow;
+  localparam int unsigned XingLag = ListDelay / CyclesPerXing;
+  localparam int unsigned RowAtList = ListDelay % CyclesPerXing;
+  localparam int unsigned StoreSlots = XingLag + 3;
+  localparam int unsigned SlotW = $clog2(StoreSlots);
+  localparam int unsigned StoreDepth = 64;
+  localparam int unsigned StoreAddrW = $clog2(StoreDepth);
+  localparam int unsigned StoreW = NumTrkLanes * PayloadW;
+  localparam int unsigned KeyW = TrkPtW + 1;
+  localparam int unsigned ProdW = 8 + EgEtW;
+  localparam int unsigned HoldDelay = 6;
+  localparam int unsigned Latency = TEgCat - TEgSorted;
+
+  typedef logic [KeyW-1:0] key_t;
+  typedef logic [SlotW-1:0] slot_t;
+  typedef logic [StoreAddrW-1:0] store_addr_t;
+
+  // per-cluster window bounds, phi wraps when the window crosses 0
+  typedef struct packed {
+    logic signed [EtaQW+1:0] eta_lo;
+    logic signed [EtaQW+1:0] eta_hi;
+    logic [PhiQW-1:0] phi_lo;
+    logic [PhiQW-1:0] phi_hi;
+    logic phi_wrap;
+    logic phi_all;
+  } window_t;
+
+  if (StoreDepth < StoreSlots * FrameWords) begin : g_depth_check
+    $error("track store too shallow");
+  end
+
+  if (Latency != 16) begin : g_latency_check
+    $error("track pipeline is built for 16 cycles");
+  end
+
+  function automatic store_addr_t slot_base(slot_t slot);
+    return store_addr_t'(slot) * store_addr_t'(FrameWords);
+  endfunction
+
+  function automatic key_t key_max(key_t a, key_t b);
+    return (b > a) ? b : a;
+  endfunction
+
+  // track store
+  slot_t wslot_q;
+  tag_t [StoreSlots-1:0] slot_tag_q;
+  slot_t rslot;
+  logic store_we;
+  store_addr_t store_waddr;
+  logic store_re;
+  store_addr_t store_raddr;
+  logic [StoreW-1:0] store_rdata;
+  // verilator lint_off UNUSEDSIGNAL
+  // the charge plays no part in matching
+  track_t [NumTrkLanes-1:0] rd_trk;
+  // verilator lint_on UNUSEDSIGNAL
+
+  assign store_we = lnk_row_i.hdr.valid;
+  assign store_waddr = slot_base(wslot_q) + store_addr_t'(lnk_row_i.hdr.row);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      wslot_q <= '0;
+      slot_tag_q <= '0;
+    end else if (lnk_row_i.hdr.valid) begin
+      if (lnk_row_i.hdr.row == row_t'(0)) begin
+        slot_tag_q[wslot_q] <= lnk_row_i.hdr.tag;
+      end
+      if (lnk_row_i.hdr.row == row_t'(FrameWords - 1)) begin
+        wslot_q <= (wslot_q == slot_t'(StoreSlots - 1)) ? '0 : wslot_q + slot_t'(1);
+      end
+    end
+  end
+
+  assign rslot = (wslot_q >= slot_t'(XingLag)) ? wslot_q - slot_t'(XingLag)
+                                               : wslot_q + slot_t'(StoreSlots - XingLag);
+
+  // replay, row 0 is read in the cycle the list arrives
+  logic rd_run_q;
+  row_t rd_row_q;
+  store_addr_t rd_base_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_run_q  <= 1'b0;
+      rd_row_q  <= '0;
+      rd_base_q <= '0;
+    end else if (eg_list_i.valid) begin
+      rd_run_q  <= 1'b1;
+      rd_row_q  <= row_t'(1);
+      rd_base_q <= slot_base(rslot);
+    end else if (rd_run_q) begin
+      rd_run_q <= (rd_row_q != row_t'(FrameWords - 1));
+      rd_row_q <= rd_row_q + row_t'(1);
+    end
+  end
+
+  assign store_re = eg_list_i.valid | rd_run_q;
+  assign store_raddr = eg_list_i.valid ? slot_base(rslot) : rd_base_q + store_addr_t'(rd_row_q);
+
+  eul_ram_1r1w #(
+      .Depth(StoreDepth),
+      .Width(StoreW)
+  ) u_store (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (store_we),
+      .waddr_i(store_waddr),
+      .wdata_i(lnk_row_i.trk),
+      .re_i   (store_re),
+      .raddr_i(store_raddr),
+      .rdata_o(store_rdata)
+  );
+
+  assign rd_trk = store_rdata;
+
+  // clusters and window bounds of the crossing being replayed
+  eg_cand_t [NumEgSorted-1:0] list_q;
+  window_t [NumEgSorted-1:0] win_q;
+  logic [2:0] qmin_q;
+  trk_cfg_t cfg_sel;
+  window_t [NumEgSorted-1:0] win_d;
+
+  assign cfg_sel = cfg_i[eg_list_i.tag.bank];
+
+  always_comb begin
+    for (int j = 0; j < NumEgSorted; j++) begin
+      logic [EtaQW-1:0] eta_c;
+      logic [  PhiQW:0] phi_lo;
+      logic [  PhiQW:0] phi_hi;
+      eta_c = {eg_list_i.eg[j].eta, 2'd2};
+      phi_lo = {1'b0, eg_list_i.eg[j].phi, 2'd2} - {1'b0, cfg_sel.dphi};
+      phi_hi = {1'b0, eg_list_i.eg[j].phi, 2'd2} + {1'b0, cfg_sel.dphi};
+      win_d[j].eta_lo = $signed({2'b00, eta_c}) - $signed({2'b00, cfg_sel.deta});
+      win_d[j].eta_hi = $signed({2'b00, eta_c}) + $signed({2'b00, cfg_sel.deta});
+      win_d[j].phi_lo = phi_lo[PhiQW-1:0];
+      win_d[j].phi_hi = phi_hi[PhiQW-1:0];
+      win_d[j].phi_wrap = phi_lo[PhiQW] | phi_hi[PhiQW];
+      win_d[j].phi_all = cfg_sel.dphi[PhiQW-1];
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      list_q <= '0;
+      win_q  <= '0;
+      qmin_q <= '0;
+    end else if (eg_list_i.valid) begin
+      list_q <= eg_list_i.eg;
+      win_q  <= win_d;
+      qmin_q <= cfg_sel.qmin;
+    end
+  end
+
+  // stage valids, bit k set k+1 cycles after the list
+  logic [Latency-1:0] vld_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vld_q <= '0;
+    end else begin
+      vld_q <= {vld_q[Latency-2:0], eg_list_i.valid};
+    end
+  end
+
+  // row stream through the window stage: valid for ten cycles from the list
+  logic row_vld_q;
+  row_t row_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      row_vld_q <= 1'b0;
+      row_q <= '0;
+    end else begin
+      row_vld_q <= store_re;
+      row_q <= eg_list_i.valid ? row_t'(0) : rd_row_q;
+    end
+  end
+
+  // window flags
+  logic w_vld_q;
+  logic w_first_q;
+  logic [NumTrkLanes-1:0][NumEgSorted-1:0] w_flag_q;
+  logic [NumTrkLanes-1:0][TrkPtW-1:0] w_pt_q;
+  logic [NumTrkLanes-1:0][NumEgSorted-1:0] w_flag_d;
+
+  always_comb begin
+    for (int i = 0; i < NumTrkLanes; i++) begin
+      logic trk_ok;
+      trk_ok = rd_trk[i].valid & (rd_trk[i].quality >= qmin_q);
+      for (int j = 0; j < NumEgSorted; j++) begin
+        logic eta_ok;
+        logic phi_in_lo;
+        logic phi_in_hi;
+        logic phi_ok;
+        eta_ok = ($signed({2'b00, rd_trk[i].eta}) >= win_q[j].eta_lo) &&
+            ($signed({2'b00, rd_trk[i].eta}) <= win_q[j].eta_hi);
+        phi_in_lo = rd_trk[i].phi >= win_q[j].phi_lo;
+        phi_in_hi = rd_trk[i].phi <= win_q[j].phi_hi;
+        phi_ok = win_q[j].phi_all |
+                 (win_q[j].phi_wrap ? (phi_in_lo | phi_in_hi) : (phi_in_lo & phi_in_hi));
+        w_flag_d[i][j] = trk_ok & eta_ok & phi_ok;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      w_vld_q   <= 1'b0;
+      w_first_q <= 1'b0;
+      w_flag_q  <= '0;
+      w_pt_q    <= '0;
+    end else begin
+      w_vld_q   <= row_vld_q;
+      w_first_q <= row_vld_q & (row_q == row_t'(0));
+      for (int i = 0; i < NumTrkLanes; i++) begin
+        w_pt_q[i] <= rd_trk[i].pt;
+      end
+      w_flag_q <= w_flag_d;
+    end
+  end
+
+  // maximum tree over the eight tracks of a row, one level per stage
+  logic [2:0] m_vld_q;
+  logic [2:0] m_first_q;
+  key_t [NumEgSorted-1:0][3:0] m1_q;
+  key_t [NumEgSorted-1:0][1:0] m2_q;
+  key_t [NumEgSorted-1:0] m3_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      m_vld_q <= '0;
+      m_first_q <= '0;
+      m1_q <= '0;
+      m2_q <= '0;
+      m3_q <= '0;
+    end else begin
+      m_vld_q   <= {m_vld_q[1:0], w_vld_q};
+      m_first_q <= {m_first_q[1:0], w_first_q};
+      for (int j = 0; j < NumEgSorted; j++) begin
+        for (int p = 0; p < 4; p++) begin
+          m1_q[j][p] <=
+              key_max({w_flag_q[2*p][j], w_pt_q[2*p]}, {w_flag_q[2*p+1][j], w_pt_q[2*p+1]});
+        end
+        for (int p = 0; p < 2; p++) begin
+          m2_q[j][p] <= key_max(m1_q[j][2*p], m1_q[j][2*p+1]);
+        end
+        m3_q[j] <= key_max(m2_q[j][0], m2_q[j][1]);
+      end
+    end
+  end
+
+  // best track over the ten rows
+  key_t [NumEgSorted-1:0] best_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      best_q <= '0;
+    end else if (m_vld_q[2]) begin
+      for (int j = 0; j < NumEgSorted; j++) begin
+        best_q[j] <= m_first_q[2] ? m3_q[j] : key_max(best_q[j], m3_q[j]);
+      end
+    end
+  end
+
+  // clusters are copied once the next list may overwrite them
+  eg_cand_t [NumEgSorted-1:0] hold_q;
+  tag_t hold_tag_q;
+  tag_t tag_q;
+  logic [7:0] ratio_lo_q;
+  logic [7:0] ratio_hi_q;
+  logic [7:0] hold_ratio_lo_q;
+  logic [7:0] hold_ratio_hi_q;
+  logic [NumEgSorted-1:0][ProdW-1:0] prod_lo_q;
+  logic [NumEgSorted-1:0][ProdW-1:0] prod_hi_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tag_q <= '0;
+      ratio_lo_q <= '0;
+      ratio_hi_q <= '0;
+    end else if (eg_list_i.valid) begin
+      tag_q <= eg_list_i.tag;
+      ratio_lo_q <= cfg_sel.ratio_lo;
+      ratio_hi_q <= cfg_sel.ratio_hi;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      hold_q <= '0;
+      hold_tag_q <= '0;
+      hold_ratio_lo_q <= '0;
+      hold_ratio_hi_q <= '0;
+    end else if (vld_q[HoldDelay-1]) begin
+      hold_q <= list_q;
+      hold_tag_q <= tag_q;
+      hold_ratio_lo_q <= ratio_lo_q;
+      hold_ratio_hi_q <= ratio_hi_q;
+    end
+  end
+
+  // ratio bounds on the cluster ET, compared with 16 pT
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      prod_lo_q <= '0;
+      prod_hi_q <= '0;
+    end else if (vld_q[HoldDelay]) begin
+      for (int j = 0; j < NumEgSorted; j++) begin
+        prod_lo_q[j] <= ProdW'(hold_ratio_lo_q) * ProdW'(hold_q[j].et);
+        prod_hi_q[j] <= ProdW'(hold_ratio_hi_q) * ProdW'(hold_q[j].et);
+      end
+    end
+  end
+
+  // category
+  eg_obj_t [NumEgSorted-1:0] cat_d;
+
+  always_comb begin
+    for (int j = 0; j < NumEgSorted; j++) begin
+      logic [ProdW-1:0] pt16;
+      pt16 = ProdW'({best_q[j][TrkPtW-1:0], 4'd0});
+      cat_d[j].cand = hold_q[j];
+      if (!hold_q[j].valid || !best_q[j][TrkPtW]) begin
+        cat_d[j].cat = EgCatNoTrack;
+      end else if (pt16 >= prod_lo_q[j] && pt16 <= prod_hi_q[j]) begin
+        cat_d[j].cat = EgCatGood;
+      end else begin
+        cat_d[j].cat = EgCatMismatch;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      eg_cat_o <= '0;
+    end else begin
+      eg_cat_o.valid <= vld_q[Latency-2];
+      if (vld_q[Latency-2]) begin
+        eg_cat_o.tag <= hold_tag_q;
+        eg_cat_o.eg  <= cat_d;
+      end
+    end
+  end
+
+  // row stream and schedule checks
+  `EUL_ASSERT(LnkRowStart, lnk_row_i.hdr.valid && !$past(lnk_row_i.hdr.valid)
+                           |-> lnk_row_i.hdr.row == row_t'(0))
+  `EUL_ASSERT(LnkRowNext,
+              $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
+              != row_t'(FrameWords - 1) |-> lnk_row_i.hdr.valid && lnk_row_i.hdr.row == $past
+              (lnk_row_i.hdr.row) + row_t'(1) && lnk_row_i.hdr.tag == $past(lnk_row_i.hdr.tag))
+  `EUL_ASSERT(LnkRowWrap,
+              $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
+              == row_t'(FrameWords - 1) && lnk_row_i.hdr.valid |-> lnk_row_i.hdr.row == row_t'(0))
+  `EUL_ASSERT(ListWithRows,
+              eg_list_i.valid |-> lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(RowAtList))
+  `EUL_ASSERT(ListTagMatch, eg_list_i.valid |-> slot_tag_q[rslot] == eg_list_i.tag)
+  // verilator lint_off TICKCOUNT
+  // a long $past is fine in a simulation-only check
+  `EUL_ASSERT(CatLatency, eg_cat_o.valid == $past(eg_list_i.valid, Latency))
+  `EUL_ASSERT(CatTag, eg_cat_o.valid |-> eg_cat_o.tag == $past(eg_list_i.tag, Latency))
+  // verilator lint_on TICKCOUNT
+  for (genvar k = 1; k < CyclesPerXing; k++) begin : g_list_spacing
+    `EUL_ASSERT(ListSpacing, eg_list_i.valid |-> !$past(eg_list_i.valid, k))
+  end
+  `EUL_ASSERT(ReplayRows, vld_q[0] |-> row_vld_q && row_q == row_t'(0))
+
+endmodule
