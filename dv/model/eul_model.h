@@ -261,7 +261,8 @@ struct Decision {
   uint64_t algo_pre = 0;
   bool final_or = false;
   bool trig_en = false;
-  uint64_t crossing = 0;  // crossing index since reset
+  bool trig_en_open = false;  // the table clear after reset may not have finished in t_n - 1
+  uint64_t crossing = 0;      // crossing index since reset
   bool veto_busy = false, veto_held = false, veto_rule = false;
 };
 
@@ -293,6 +294,7 @@ struct CrossingResult {
   Tag tag;
   std::bitset<kNumLanes> taking_part;
   std::bitset<kNumLanes> lane_err;
+  std::array<std::array<uint32_t, kRows>, kNumLanes> payload{};  // as read, zero when not taking part
   calc::CodeGrid em_code{}, had_code{};
   calc::CalResult cal;
   calc::EgcRows egc{};
@@ -319,6 +321,8 @@ struct LaneState {
   bool hunting = false;      // a candidate is in progress
   uint64_t cand_start = 0;
   uint64_t part_from = 0;    // first crossing index it can take part in
+  uint64_t mask_from = ~0ull;  // first crossing index it is masked in
+  uint64_t err_cycle = ~0ull;  // cycle of the latest frame error
 };
 
 // register view of everything that changes without a write
@@ -381,10 +385,15 @@ class Model {
   struct Event {
     uint64_t early, late;
     std::function<void(Visible&)> fn;
+    bool done_early = false, done_late = false;
   };
   struct Cand {
     bool active = false;
     uint64_t start = 0;
+    bool lock_pend = false;
+    uint64_t lock_at = 0;
+    int skew = 0;
+    uint64_t part_from = 0;
   };
   struct LaneHist {
     std::array<uint64_t, 32> word{};
@@ -396,16 +405,19 @@ class Model {
   void apply_events();
   void start_crossing();
   void lane_cycle(int l, const Pins& p);
+  void evaluate_candidate(int l);
+  void frame_check(int l);
   void drop_locks();
-  void read_word(int k);
+  void read_words();
   void evaluate(CrossingResult& x);
   void decide(CrossingResult& x, const Pins& p);
   uint64_t hist_word(int l, uint64_t t) const;
   bool hist_valid(int l, uint64_t t) const;
-  bool shadow_open() const;
-  const Tag* tag_at(uint64_t t) const;  // latest crossing started at or before t
+  const Tag* tag_at(uint64_t t) const;
+  const Tag* tag_started(uint64_t t) const;
   CrossingResult* find(uint64_t index);
-  uint32_t global_read(uint32_t addr, const Visible& v, bool& err) const;
+  bool global_read(uint32_t addr, const Visible& v, uint32_t& value) const;
+  uint32_t bank_open_mask(uint32_t off, bool shadow, int table, uint32_t word) const;
 
   uint64_t cycle_ = 0;
   bool stepped_ = false;
@@ -422,9 +434,9 @@ class Model {
   bool prev_orbit_ = false, prev_resync_ = false;
   bool marker_pend_ = false, resync_pend_ = false;
   bool trig_prev_ = false;
-  bool guard_ = false;
-  uint64_t drop_at_ = 0;
-  bool drop_pend_ = false;
+  bool blocked_ = false;
+  uint64_t block_until_ = 0;
+  std::deque<uint64_t> drops_;
 
   bool aligned_ = false;
   bool ready_ = false;
@@ -432,30 +444,30 @@ class Model {
   std::array<LaneState, kNumLanes> lanes_{};
   std::array<Cand, kNumLanes> cand_{};
   std::array<LaneHist, kNumLanes> hist_{};
-  std::array<bool, kNumLanes> lane_en_{};       // as written
-  std::array<bool, kNumLanes> lane_en_read_{};  // as used at word-0 reads
-  std::vector<std::pair<uint64_t, std::array<bool, kNumLanes>>> en_pend_;
-  std::vector<std::pair<uint64_t, std::array<bool, kNumLanes>>> clr_pend_;
+  std::array<bool, kNumLanes> lane_en_{};
+  std::array<bool, kNumLanes> lane_en_read_{};
+  std::deque<std::pair<uint64_t, std::array<bool, kNumLanes>>> en_pend_;
+  std::deque<std::pair<uint64_t, std::array<bool, kNumLanes>>> clr_pend_;
 
   std::array<Bank, 2> banks_;
+  Bank swap_saved_;
   int active_bank_ = 0;
   bool swap_req_ = false;
   uint64_t swap_req_cycle_ = 0;
   bool swap_pending_ = false;
-  uint64_t swap_marker_start_ = 0;
-  bool swap_applied_ = false;
+  bool swap_flipped_ = false;
+  uint64_t swap_flip_at_ = 0;
   std::pair<uint64_t, uint64_t> swap_window_{0, 0};
-  int swap_old_bank_ = 0;
 
   std::deque<Tag> tags_;
   std::deque<CrossingResult> history_;
-  std::deque<CrossingResult*> pending_;
+  std::deque<uint64_t> pending_;
 
   std::array<uint32_t, kNumAlgos> acc_{};
   std::deque<uint64_t> ps_clear_at_, cnt_clear_at_;
   uint32_t event_cnt_ = 0;
   uint32_t dead_cnt_ = 0;
-  std::deque<uint8_t> accept_hist_;  // newest first, one per decided crossing
+  std::deque<uint8_t> accept_hist_;
   int held_ = 0;
   uint64_t accepted_ = 0;
   uint64_t done_ = 0;

@@ -1,0 +1,531 @@
+#include <algorithm>
+#include <cmath>
+#include <cstdlib>
+
+#include "eul_model.h"
+
+namespace eul {
+namespace calc {
+
+namespace {
+
+int wrap(int x, int n) { return ((x % n) + n) % n; }
+
+uint16_t em_at(const TowerGrid& g, int r, int c) {
+  if (r < 0 || r >= kRings) return 0;
+  return g[r][wrap(c, kCols)].em;
+}
+
+uint32_t eh_at(const TowerGrid& g, int r, int c) {
+  if (r < 0 || r >= kRings) return 0;
+  const Tower& t = g[r][wrap(c, kCols)];
+  return uint32_t(t.em) + t.had;
+}
+
+uint32_t st_at(const StGrid& st, int i, int j) {
+  if (i < 0 || i >= kRows) return 0;
+  return st[i][wrap(j, kStCols)];
+}
+
+int phi_dist(int a, int b) {
+  int d1 = wrap(a - b, 256);
+  int d2 = wrap(b - a, 256);
+  return std::min(d1, d2);
+}
+
+int32_t sat16(int64_t x) { return int32_t(std::max<int64_t>(-32768, std::min<int64_t>(32767, x))); }
+
+}  // namespace
+
+// calorimeter
+
+uint32_t decode(uint8_t code) {
+  uint32_t x = code;
+  if (x < 64) return x;
+  if (x < 128) return 2 * x - 64;
+  if (x < 192) return 4 * x - 320;
+  return 8 * x - 1088;
+}
+
+CalResult calorimeter(const CodeGrid& em_code, const CodeGrid& had_code, const CalConfig& cfg) {
+  CalResult out;
+  for (int r = 0; r < kRings; ++r) {
+    int occ = 0;
+    for (int c = 0; c < kCols; ++c) {
+      bool masked = cfg.dead[r][c] || cfg.hot[r][c];
+      if (!masked && std::max(em_code[r][c], had_code[r][c]) > cfg.occ_thr) ++occ;
+    }
+    out.occ[r] = uint8_t(occ);
+    int bin = std::min(occ / 4, 15);
+    for (int c = 0; c < kCols; ++c) {
+      uint32_t em = 0, had = 0;
+      if (!(cfg.dead[r][c] || cfg.hot[r][c])) {
+        em = std::min<uint32_t>(decode(em_code[r][c]) * cfg.em_gain[r] / 64, 1023);
+        had = std::min<uint32_t>(decode(had_code[r][c]) * cfg.had_gain[r] / 64, 1023);
+      }
+      int pe = cfg.pu_em[r][bin], ph = cfg.pu_had[r][bin];
+      out.towers[r][c].em = uint16_t(std::max<int>(int(em) - pe, 0));
+      out.towers[r][c].had = uint16_t(std::max<int>(int(had) - ph, 0));
+    }
+  }
+  return out;
+}
+
+// e/gamma
+
+bool egc_seed(const TowerGrid& g, int r, int c, uint16_t seed_thr) {
+  uint16_t e = em_at(g, r, c);
+  if (e <= seed_thr) return false;
+  static const int earlier[4][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1}};
+  static const int later[4][2] = {{0, 1}, {1, -1}, {1, 0}, {1, 1}};
+  for (auto& d : earlier)
+    if (!(e > em_at(g, r + d[0], c + d[1]))) return false;
+  for (auto& d : later)
+    if (!(e >= em_at(g, r + d[0], c + d[1]))) return false;
+  return true;
+}
+
+EgcRows egc(const TowerGrid& g, const EgcConfig& cfg) {
+  EgcRows rows{};
+  for (int r = 0; r < kRings; ++r) {
+    for (int c = 0; c < kCols; ++c) {
+      if (!egc_seed(g, r, c, cfg.seed_thr)) continue;
+
+      // cluster window, first on a tie
+      static const int quad[4][2] = {{0, 0}, {0, -1}, {-1, 0}, {-1, -1}};
+      int best = 0;
+      uint32_t best_em = 0;
+      for (int q = 0; q < 4; ++q) {
+        uint32_t s = 0;
+        for (int dr = 0; dr < 2; ++dr)
+          for (int dc = 0; dc < 2; ++dc) s += em_at(g, r + quad[q][0] + dr, c + quad[q][1] + dc);
+        if (q == 0 || s > best_em) {
+          best = q;
+          best_em = s;
+        }
+      }
+      uint32_t e_sum = 0, h_sum = 0, clus_eh = 0;
+      for (int dr = 0; dr < 2; ++dr)
+        for (int dc = 0; dc < 2; ++dc) {
+          int rr = r + quad[best][0] + dr, cc = c + quad[best][1] + dc;
+          e_sum += em_at(g, rr, cc);
+          clus_eh += eh_at(g, rr, cc);
+        }
+      h_sum = clus_eh - e_sum;
+
+      uint32_t ring5 = 0;
+      for (int dr = -2; dr <= 2; ++dr)
+        for (int dc = -2; dc <= 2; ++dc) ring5 += eh_at(g, r + dr, c + dc);
+      uint32_t iso = ring5 - clus_eh;
+
+      if (64u * h_sum > uint32_t(cfg.had_frac) * e_sum) continue;
+      if (64u * iso > uint32_t(cfg.iso_frac) * e_sum) continue;
+      EgCand& k = rows[r / 2][c / 2];
+      k.valid = true;
+      k.eta = uint8_t(r);
+      k.phi = uint8_t(c);
+      k.et = uint16_t(e_sum);
+    }
+  }
+  return rows;
+}
+
+// jets
+
+StGrid super_towers(const TowerGrid& g) {
+  StGrid st{};
+  for (int i = 0; i < kRows; ++i)
+    for (int j = 0; j < kStCols; ++j) {
+      uint32_t s = 0;
+      for (int dr = 0; dr < 2; ++dr)
+        for (int dc = 0; dc < 2; ++dc) s += eh_at(g, 2 * i + dr, 2 * j + dc);
+      st[i][j] = uint16_t(s);
+    }
+  return st;
+}
+
+uint32_t jet_central(const StGrid& st, int i, int j) {
+  return st_at(st, i - 1, j) + st_at(st, i - 1, j + 1) + st_at(st, i, j) + st_at(st, i, j + 1);
+}
+
+uint32_t jet_window(const StGrid& st, int i, int j) {
+  uint32_t s = 0;
+  for (int a = i - 2; a <= i + 1; ++a)
+    for (int b = j - 1; b <= j + 2; ++b) s += st_at(st, a, b);
+  return s;
+}
+
+bool jet_local_max(const StGrid& st, int i, int j) {
+  uint32_t c = jet_central(st, i, j);
+  if (c == 0) return false;
+  static const int earlier[4][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1}};
+  static const int later[4][2] = {{0, 1}, {1, -1}, {1, 0}, {1, 1}};
+  for (auto& d : earlier) {
+    int a = i + d[0];
+    if (a < 0 || a >= kRows) continue;
+    if (!(c > jet_central(st, a, j + d[1]))) return false;
+  }
+  for (auto& d : later) {
+    int a = i + d[0];
+    if (a < 0 || a >= kRows) continue;
+    if (!(c >= jet_central(st, a, j + d[1]))) return false;
+  }
+  return true;
+}
+
+uint32_t jet_et(const StGrid& st, const Occupancy& occ, const JetConfig& cfg, int i, int j) {
+  int rows_in = 0;
+  uint32_t o = 0;
+  for (int a = i - 2; a <= i + 1; ++a) {
+    if (a < 0 || a >= kRows) continue;
+    ++rows_in;
+    o += occ[2 * a] + occ[2 * a + 1];
+  }
+  uint32_t area = 16u * rows_in;
+  int bin = std::min<int>(int(o / 32), 15);
+  uint32_t pu = area * cfg.density[bin] / 16;
+  int64_t et = int64_t(jet_window(st, i, j)) - pu;
+  return uint32_t(std::min<int64_t>(std::max<int64_t>(et, 0), 65535));
+}
+
+JetRows jets(const StGrid& st, const Occupancy& occ, const JetConfig& cfg) {
+  JetRows rows{};
+  for (int i = 0; i < kRows; ++i)
+    for (int j = 0; j < kStCols; ++j) {
+      if (!jet_local_max(st, i, j)) continue;
+      uint32_t et = jet_et(st, occ, cfg, i, j);
+      if (et < cfg.thr) continue;
+      Jet& s = rows[i][j / 2];
+      s.valid = true;
+      s.eta = uint8_t(i);
+      s.phi = uint8_t(j);
+      s.et = et;
+    }
+  return rows;
+}
+
+JetRows jets(const TowerGrid& g, const Occupancy& occ, const JetConfig& cfg) { return jets(super_towers(g), occ, cfg); }
+
+// energy sums
+
+namespace {
+const int32_t kMag[16] = {65457, 64827, 63572, 61705, 59244, 56212, 52639, 48559,
+                          44011, 39040, 33692, 28020, 22078, 15924, 9616,  3216};
+}
+
+int32_t tower_cos(int c) {
+  c = wrap(c, kCols);
+  int q = c / 16, k = c % 16;
+  switch (q) {
+    case 0: return kMag[k];
+    case 1: return -kMag[15 - k];
+    case 2: return -kMag[k];
+    default: return kMag[15 - k];
+  }
+}
+
+int32_t tower_sin(int c) {
+  c = wrap(c, kCols);
+  int q = c / 16, k = c % 16;
+  switch (q) {
+    case 0: return kMag[15 - k];
+    case 1: return kMag[k];
+    case 2: return -kMag[15 - k];
+    default: return -kMag[k];
+  }
+}
+
+int32_t jet_cos(int m) {
+  static const int32_t mag[9] = {32768, 32138, 30274, 27246, 23170, 18205, 12540, 6393, 0};
+  m = wrap(m, 32);
+  int q = m / 8, k = m % 8;
+  switch (q) {
+    case 0: return mag[k];
+    case 1: return -mag[8 - k];
+    case 2: return -mag[k];
+    default: return mag[8 - k];
+  }
+}
+
+Sums sums(const TowerGrid& g, const JetRows& jr, const SumConfig& cfg) {
+  Sums s;
+  int64_t ex = 0, ey = 0;
+  for (int c = 0; c < kCols; ++c) {
+    uint32_t col = 0;
+    for (int r = 0; r < kRings; ++r) col += eh_at(g, r, c);
+    s.et += col;
+    ex += int64_t(col) * tower_cos(c);
+    ey += int64_t(col) * tower_sin(c);
+  }
+  s.ex = int32_t(ex >> 16);
+  s.ey = int32_t(ey >> 16);
+
+  int64_t hx = 0, hy = 0;
+  for (auto& row : jr)
+    for (auto& j : row) {
+      if (!j.valid || j.et < cfg.ht_jet_thr) continue;
+      int m = (j.phi + 1) % 32;
+      s.ht += j.et;
+      hx += int64_t(j.et) * jet_cos(m);
+      hy += int64_t(j.et) * jet_cos(wrap(m - 8, 32));
+    }
+  s.htx = int32_t(hx >> 15);
+  s.hty = int32_t(hy >> 15);
+
+  auto sq = [](int32_t v) { return uint32_t(int64_t(v) * v); };
+  s.met2 = sq(sat16(s.ex >> 4)) + sq(sat16(s.ey >> 4));
+  s.mht2 = sq(sat16(s.htx >> 4)) + sq(sat16(s.hty >> 4));
+
+  for (int t = 0; t < 8; ++t) {
+    if (s.et >= cfg.et_thr[t]) s.bits |= 1u << t;
+    if (s.ht >= cfg.ht_thr[t]) s.bits |= 1u << (8 + t);
+    if (s.met2 >= cfg.met2_thr[t]) s.bits |= 1u << (16 + t);
+    if (s.mht2 >= cfg.mht2_thr[t]) s.bits |= 1u << (24 + t);
+  }
+  return s;
+}
+
+// muons
+
+uint8_t muon_code(uint16_t pt, const MuonConfig& cfg) {
+  uint8_t n = 0;
+  for (auto t : cfg.pt_thr)
+    if (pt >= t) ++n;
+  return n;
+}
+
+uint32_t muon_iso_sum(const StGrid& st, uint8_t eta, uint8_t phi) {
+  int a = eta / 8, b = phi / 8;
+  uint32_t s = 0;
+  for (int i = a - 1; i <= a + 1; ++i)
+    for (int j = b - 1; j <= b + 1; ++j) s += st_at(st, i, j);
+  return s;
+}
+
+MuonSet muons(const MuonSet& in, const StGrid& st, const MuonConfig& cfg) {
+  MuonSet m = in;
+  for (auto& x : m) {
+    x.code = muon_code(x.pt, cfg);
+    x.isolated = muon_iso_sum(st, x.eta, x.phi) <= cfg.iso_thr;
+    x.duplicate = false;
+  }
+  for (int a = 0; a < 4; ++a)
+    for (int jx = 0; jx < 4; ++jx) {
+      const Muon& x = m[4 * a + jx];
+      if (!x.valid) continue;
+      bool dup = false;
+      for (int side : {-1, 1}) {
+        int b = wrap(a + side, 4);
+        for (int jy = 0; jy < 4; ++jy) {
+          const Muon& y = m[4 * b + jy];
+          if (!y.valid) continue;
+          if (std::abs(int(x.eta) - int(y.eta)) > cfg.dup_deta) continue;
+          if (phi_dist(x.phi, y.phi) > cfg.dup_dphi) continue;
+          if (y.code > x.code || (y.code == x.code && b == wrap(a - 1, 4))) dup = true;
+        }
+      }
+      m[4 * a + jx].duplicate = dup;
+    }
+  for (auto& x : m)
+    if (x.duplicate) x.valid = false;
+  return m;
+}
+
+// sorting
+
+std::vector<int> sort_desc(const std::vector<uint32_t>& key, const std::vector<bool>& valid, int n_out) {
+  std::vector<int> idx;
+  for (size_t i = 0; i < key.size(); ++i)
+    if (valid[i]) idx.push_back(int(i));
+  std::stable_sort(idx.begin(), idx.end(), [&](int a, int b) { return key[a] > key[b]; });
+  if (int(idx.size()) > n_out) idx.resize(n_out);
+  return idx;
+}
+
+std::array<EgCand, kSortedEg> sort_egc(const EgcRows& rows) {
+  std::vector<uint32_t> key;
+  std::vector<bool> valid;
+  std::vector<EgCand> flat;
+  for (auto& row : rows)
+    for (auto& e : row) {
+      flat.push_back(e);
+      key.push_back(e.et);
+      valid.push_back(e.valid);
+    }
+  std::array<EgCand, kSortedEg> out{};
+  auto idx = sort_desc(key, valid, kSortedEg);
+  for (size_t i = 0; i < idx.size(); ++i) out[i] = flat[idx[i]];
+  return out;
+}
+
+std::array<Jet, kSortedJets> sort_jets(const JetRows& rows) {
+  std::vector<uint32_t> key;
+  std::vector<bool> valid;
+  std::vector<Jet> flat;
+  for (auto& row : rows)
+    for (auto& j : row) {
+      flat.push_back(j);
+      key.push_back(j.et);
+      valid.push_back(j.valid);
+    }
+  std::array<Jet, kSortedJets> out{};
+  auto idx = sort_desc(key, valid, kSortedJets);
+  for (size_t i = 0; i < idx.size(); ++i) out[i] = flat[idx[i]];
+  return out;
+}
+
+std::array<Muon, kSortedMuons> sort_muons(const MuonSet& mu) {
+  std::vector<uint32_t> key;
+  std::vector<bool> valid;
+  for (auto& m : mu) {
+    key.push_back(m.pt);
+    valid.push_back(m.valid);
+  }
+  std::array<Muon, kSortedMuons> out{};
+  auto idx = sort_desc(key, valid, kSortedMuons);
+  for (size_t i = 0; i < idx.size(); ++i) out[i] = mu[idx[i]];
+  return out;
+}
+
+// track matching
+
+uint8_t track_category(const EgCand& e, const TrackSet& tracks, const TrkConfig& cfg) {
+  if (!e.valid) return 0;
+  int eta_c = 4 * e.eta + 2, phi_c = 4 * e.phi + 2;
+  bool found = false;
+  uint32_t best = 0;
+  for (auto& t : tracks) {
+    if (!t.valid || t.quality < cfg.qmin) continue;
+    if (std::abs(int(t.eta) - eta_c) > cfg.deta) continue;
+    if (phi_dist(t.phi, phi_c) > cfg.dphi) continue;
+    if (!found || t.pt > best) best = t.pt;
+    found = true;
+  }
+  if (!found) return 0;
+  uint32_t p16 = 16 * best;
+  if (p16 >= uint32_t(cfg.ratio_lo) * e.et && p16 <= uint32_t(cfg.ratio_hi) * e.et) return 1;
+  return 2;
+}
+
+std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
+                                                const TrkConfig& cfg) {
+  std::array<uint8_t, kSortedEg> out{};
+  for (int i = 0; i < kSortedEg; ++i) out[i] = track_category(eg[i], tracks, cfg);
+  return out;
+}
+
+// decision
+
+bool condition(uint64_t w, const Lists& l) {
+  int type = int(w & 7);
+  if (type == 3) return true;
+  if (type == 2) return (l.sum_bits >> ((w >> 3) & 31)) & 1;
+  if (type != 1) return false;
+
+  int obj = int((w >> 3) & 3);
+  uint32_t thr = uint32_t((w >> 5) & 0xFFFF);
+  uint32_t eta_min = uint32_t((w >> 21) & 0x7F);
+  uint32_t eta_max = uint32_t((w >> 28) & 0x7F);
+  uint32_t sel = uint32_t((w >> 35) & 0xFF);
+  uint32_t min_count = uint32_t((w >> 43) & 0xF);
+  uint32_t n = 0;
+  auto in_eta = [&](uint32_t eta) { return eta >= eta_min && eta <= eta_max; };
+  if (obj == 0) {
+    for (int i = 0; i < kSortedEg; ++i) {
+      const EgCand& e = l.eg[i];
+      if (e.valid && e.et >= thr && in_eta(e.eta) && ((sel >> l.cat[i]) & 1)) ++n;
+    }
+  } else if (obj == 1) {
+    for (auto& j : l.jet)
+      if (j.valid && j.et >= thr && in_eta(j.eta)) ++n;
+  } else if (obj == 2) {
+    for (auto& m : l.mu)
+      if (m.valid && m.pt >= thr && in_eta(m.eta) && m.quality >= (sel & 15) && (!((sel >> 4) & 1) || m.isolated))
+        ++n;
+  }
+  return n >= min_count;
+}
+
+std::bitset<kNumConds> conditions(const std::array<uint64_t, kNumConds>& table, const Lists& lists) {
+  std::bitset<kNumConds> b;
+  for (int i = 0; i < kNumConds; ++i) b[i] = condition(table[i], lists);
+  return b;
+}
+
+bool algorithm(const AlgoConfig& a, const std::bitset<kNumConds>& cond) {
+  uint32_t idx = 0;
+  for (int k = 0; k < 4; ++k) idx |= uint32_t(cond[a.cond[k] & 127]) << k;
+  idx |= uint32_t(cond[a.veto & 127]) << 4;
+  return (a.truth >> idx) & 1;
+}
+
+bool prescale(uint32_t& acc, uint32_t factor) {
+  factor &= 0xFFFFFF;
+  if (factor == 0) return false;
+  if (factor < 256) factor = 256;
+  acc += 256;
+  if (acc >= factor) {
+    acc -= factor;
+    return true;
+  }
+  return false;
+}
+
+// lane words
+
+uint16_t crc16_bits(const std::vector<bool>& bits, uint16_t init) {
+  uint16_t crc = init;
+  for (bool b : bits) {
+    bool top = ((crc >> 15) & 1) ^ b;
+    crc = uint16_t(crc << 1);
+    if (top) crc ^= 0x1021;
+  }
+  return crc;
+}
+
+uint16_t crc16(const uint8_t* data, size_t len, uint16_t init) {
+  std::vector<bool> bits;
+  for (size_t i = 0; i < len; ++i)
+    for (int b = 7; b >= 0; --b) bits.push_back((data[i] >> b) & 1);
+  return crc16_bits(bits, init);
+}
+
+uint32_t frame_side(const std::array<uint64_t, kRows>& words) {
+  uint32_t s = 0;
+  for (int k = 0; k < kRows; ++k)
+    for (int j = 0; j < 3; ++j)
+      if ((words[k] >> (32 + j)) & 1) s |= 1u << (3 * k + j);
+  return s;
+}
+
+uint16_t frame_crc(const std::array<uint64_t, kRows>& words) {
+  std::vector<bool> bits;
+  bits.reserve(350);
+  for (int k = 0; k < kRows; ++k) {
+    uint64_t w = words[k] & 0x7FFFFFFFFull;
+    for (int j = 0; j < 3; ++j)
+      if (3 * k + j >= 14) w &= ~(1ull << (32 + j));
+    for (int b = 34; b >= 0; --b) bits.push_back((w >> b) & 1);
+  }
+  return crc16_bits(bits);
+}
+
+std::array<uint64_t, kRows> make_frame(const std::array<uint32_t, kRows>& payload, uint16_t xnum) {
+  uint32_t side = 1u | (uint32_t(xnum & 0xFFF) << 1);
+  auto place = [](std::array<uint64_t, kRows>& w, uint32_t s) {
+    for (int k = 0; k < kRows; ++k) {
+      w[k] &= 0xFFFFFFFFull;
+      for (int j = 0; j < 3; ++j)
+        if ((s >> (3 * k + j)) & 1) w[k] |= 1ull << (32 + j);
+    }
+  };
+  std::array<uint64_t, kRows> w{};
+  for (int k = 0; k < kRows; ++k) w[k] = payload[k];
+  place(w, side);
+  side |= uint32_t(frame_crc(w)) << 14;
+  place(w, side);
+  return w;
+}
+
+}  // namespace calc
+}  // namespace eul
