@@ -22,9 +22,12 @@ rtl/eul_trk.sv
 // eul_gdl
 rtl/eul_gdl.sv
 // eul_tcs
+rtl/eul_tcs_rules.sv
 rtl/eul_tcs.sv
 // eul_daq
 rtl/eul_daq.sv
 // eul_csr
+rtl/eul_csr_pkg.sv
+rtl/eul_csr_bank.sv
 rtl/eul_csr.sv
 rtl/eul_top.sv

@@ -1,0 +1,438 @@
+`include "eul_assert.svh"
+
+module eul_csr
+  import eul_pkg::*;
+  import eul_csr_pkg::*;
+(
+    input  logic                          clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions disable on the reset as well
+    input  logic                          rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
+    input  logic                          psel_i,
+    input  logic                          penable_i,
+    input  logic                          pwrite_i,
+    input  logic         [  ApbAddrW-1:0] paddr_i,
+    input  logic         [           2:0] pprot_i,
+    input  logic         [  ApbDataW-1:0] pwdata_i,
+    input  logic         [ApbDataW/8-1:0] pstrb_i,
+    output logic         [  ApbDataW-1:0] prdata_o,
+    output logic                          pready_o,
+    output logic                          pslverr_o,
+    output cal_cfg_t     [           1:0] cal_cfg_o,
+    output egc_cfg_t     [           1:0] egc_cfg_o,
+    output jet_cfg_t     [           1:0] jet_cfg_o,
+    output sum_cfg_t     [           1:0] sum_cfg_o,
+    output trk_cfg_t     [           1:0] trk_cfg_o,
+    output muo_cfg_t     [           1:0] muo_cfg_o,
+    output gdl_cfg_t     [           1:0] gdl_cfg_o,
+    output tcs_cfg_t     [           1:0] tcs_cfg_o,
+    output tbl_req_t                      cal_tbl_req_o,
+    input  tbl_rsp_t                      cal_tbl_rsp_i,
+    output tbl_req_t                      gdl_tbl_req_o,
+    input  tbl_rsp_t                      gdl_tbl_rsp_i,
+    output logic                          copy_o,
+    input  logic                          cal_copy_done_i,
+    input  logic                          gdl_copy_done_i,
+    input  logic                          tables_ready_i,
+    output ctrl_t                         ctrl_o,
+    output logic         [  NumLanes-1:0] lane_en_o,
+    output logic         [  NumLanes-1:0] lane_err_clr_o,
+    input  lane_status_t [  NumLanes-1:0] lane_status_i,
+    input  logic                          lnk_ready_i,
+    input  tcs_status_t                   tcs_status_i,
+    input  logic                          derand_busy_i,
+    input  logic         [           3:0] records_i
+);
+
+  localparam int unsigned LanePadW = NumLaneWords * 32;
+  localparam int unsigned DrainCycles = L1aLatency - 1;
+  localparam int unsigned DrainW = $clog2(DrainCycles + 1);
+
+  function automatic logic [NumBankWords-1:0] mapped_words();
+    logic [NumBankWords-1:0] mapped;
+    for (int w = 0; w < NumBankWords; w++) begin
+      mapped[w] = bank_mask(w) != '0;
+    end
+    return mapped;
+  endfunction
+
+  localparam logic [NumBankWords-1:0] BankMapped = mapped_words();
+
+  typedef enum logic [1:0] {
+    SwapIdle,
+    SwapApply,
+    SwapDrain,
+    SwapCopy
+  } swap_state_e;
+
+  logic unused_prot;
+  assign unused_prot = ^pprot_i;
+
+  swap_state_e swap_state_q;
+  logic swap_pend;
+  logic active_bank;
+  logic shadow_bank;
+
+  assign swap_pend   = swap_state_q != SwapIdle;
+  assign active_bank = tcs_status_i.active_bank;
+  assign shadow_bank = !active_bank;
+
+  // address decode
+  logic [3:0] page;
+  logic [11:0] offset;
+  logic [9:0] gword;
+  logic [9:0] stat_word;
+  logic [10:0] tbl_word;
+  bank_word_t bank_word;
+
+  assign page = paddr_i[15:12];
+  assign offset = {paddr_i[11:2], 2'b00};
+  assign gword = paddr_i[11:2];
+  assign stat_word = gword - 10'(AddrLaneStat / 4);
+  assign tbl_word = paddr_i[12:2];
+  assign bank_word = bank_word_t'(paddr_i[BankWordW+1:2]);
+
+  logic in_global;
+  logic is_id;
+  logic is_ctrl;
+  logic is_status;
+  logic is_events;
+  logic is_xing;
+  logic is_orbit;
+  logic is_event_cnt;
+  logic is_dead_cnt;
+  logic [NumLaneWords-1:0] is_lane_en;
+  logic [NumLaneWords-1:0] is_lane_lock;
+  logic [NumLaneWords-1:0] is_lane_err;
+  logic [NumLaneWords-1:0] is_lane_mask;
+  logic is_lane_stat;
+  logic is_shadow;
+  logic is_active;
+  logic is_cal_tbl;
+  logic is_gdl_tbl;
+  logic is_table;
+  logic writable;
+  logic mapped;
+  logic access_err;
+
+  always_comb begin
+    in_global = page == PageGlobal;
+    is_id = in_global && offset == AddrId;
+    is_ctrl = in_global && offset == AddrCtrl;
+    is_status = in_global && offset == AddrStatus;
+    is_events = in_global && offset == AddrEvents;
+    is_xing = in_global && offset == AddrXing;
+    is_orbit = in_global && offset == AddrOrbit;
+    is_event_cnt = in_global && offset == AddrEventCnt;
+    is_dead_cnt = in_global && offset == AddrDeadCnt;
+    for (int i = 0; i < NumLaneWords; i++) begin
+      is_lane_en[i]   = in_global && offset == AddrLaneEn + 12'(4 * i);
+      is_lane_lock[i] = in_global && offset == AddrLaneLock + 12'(4 * i);
+      is_lane_err[i]  = in_global && offset == AddrLaneErr + 12'(4 * i);
+      is_lane_mask[i] = in_global && offset == AddrLaneMask + 12'(4 * i);
+    end
+    is_lane_stat = in_global && gword >= 10'(AddrLaneStat / 4) && stat_word < 10'(NumLanes);
+
+    is_shadow = page == PageShadow && 32'(gword) < NumBankWords && BankMapped[bank_word];
+    is_active = page == PageActive && 32'(gword) < NumBankWords && BankMapped[bank_word];
+
+    is_cal_tbl = paddr_i[15:13] == CalTblBase[15:13] &&
+        ((32'(tbl_word) - CalMaskWord0 < CalMaskWords) || (32'(tbl_word) - CalPuWord0 < CalPuWords));
+    is_gdl_tbl = paddr_i[15:13] == GdlTblBase[15:13] &&
+        ((32'(tbl_word) - GdlCondWord0 < GdlCondWords) ||
+         (32'(tbl_word) - GdlAlgoWord0 < GdlAlgoWords));
+    is_table = is_cal_tbl || is_gdl_tbl;
+
+    writable = is_ctrl || is_events || |is_lane_en || |is_lane_err || is_shadow || is_table;
+    mapped = is_id || is_ctrl || is_status || is_events || is_xing || is_orbit || is_event_cnt ||
+        is_dead_cnt || |is_lane_en || |is_lane_lock || |is_lane_err || |is_lane_mask ||
+        is_lane_stat || is_shadow || is_active || is_table;
+
+    access_err = !mapped || (pwrite_i && !writable) || (is_shadow && pwrite_i && swap_pend) ||
+        (is_table && swap_pend) || (is_table && pwrite_i && pstrb_i != '1);
+  end
+
+  // read data
+  bank_words_t [1:0] bank_words;
+  logic [LanePadW-1:0] lane_en_pad;
+  logic [LanePadW-1:0] lane_lock_pad;
+  logic [LanePadW-1:0] lane_err_pad;
+  logic [LanePadW-1:0] lane_mask_pad;
+  logic [2:0] events_q;
+  logic [31:0] status_word;
+  logic [31:0] lane_stat_word;
+  logic [31:0] rdata;
+
+  always_comb begin
+    lane_lock_pad = '0;
+    lane_err_pad  = '0;
+    lane_mask_pad = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      lane_lock_pad[l] = lane_status_i[l].locked;
+      lane_err_pad[l]  = lane_status_i[l].error;
+      lane_mask_pad[l] = lane_status_i[l].masked;
+    end
+
+    status_word       = '0;
+    status_word[0]    = active_bank;
+    status_word[1]    = swap_pend;
+    status_word[2]    = !tables_ready_i;
+    status_word[3]    = tcs_status_i.trig_en;
+    status_word[4]    = lnk_ready_i;
+    status_word[5]    = derand_busy_i;
+    status_word[11:8] = records_i;
+
+    lane_stat_word    = '0;
+    for (int l = 0; l < NumLanes; l++) begin
+      if (stat_word == 10'(l)) begin
+        lane_stat_word[3:0]   = lane_status_i[l].skew;
+        lane_stat_word[4]     = lane_status_i[l].locked;
+        lane_stat_word[5]     = lane_status_i[l].masked;
+        lane_stat_word[6]     = lane_status_i[l].error;
+        lane_stat_word[31:16] = lane_status_i[l].err_cnt;
+      end
+    end
+
+    rdata = '0;
+    if (is_id) rdata = IdValue;
+    if (is_status) rdata = status_word;
+    if (is_events) rdata = 32'(events_q);
+    if (is_xing) rdata = 32'(tcs_status_i.xnum);
+    if (is_orbit) rdata = tcs_status_i.orbit;
+    if (is_event_cnt) rdata = tcs_status_i.event_cnt;
+    if (is_dead_cnt) rdata = tcs_status_i.dead_cnt;
+    for (int i = 0; i < NumLaneWords; i++) begin
+      if (is_lane_en[i]) rdata = lane_en_pad[32*i+:32];
+      if (is_lane_lock[i]) rdata = lane_lock_pad[32*i+:32];
+      if (is_lane_err[i]) rdata = lane_err_pad[32*i+:32];
+      if (is_lane_mask[i]) rdata = lane_mask_pad[32*i+:32];
+    end
+    if (is_lane_stat) rdata = lane_stat_word;
+    if (is_shadow) rdata = bank_words[shadow_bank][bank_word];
+    if (is_active) rdata = bank_words[active_bank][bank_word];
+  end
+
+  // apb response
+  logic tbl_busy;
+  logic start_access;
+  logic complete;
+  logic reg_access_q;
+  logic reg_write;
+  logic [31:0] wmask;
+
+  assign tbl_busy = cal_tbl_req_o.req || gdl_tbl_req_o.req;
+  assign start_access = psel_i && !pready_o && !tbl_busy;
+  assign complete = pready_o && psel_i && penable_i;
+  assign reg_write = complete && reg_access_q && pwrite_i && !pslverr_o;
+
+  always_comb begin
+    for (int b = 0; b < ApbDataW / 8; b++) begin
+      wmask[8*b+:8] = {8{pstrb_i[b]}};
+    end
+  end
+
+  tbl_req_t tbl_req;
+
+  always_comb begin
+    tbl_req.req   = 1'b1;
+    tbl_req.bank  = shadow_bank;
+    tbl_req.we    = pwrite_i;
+    tbl_req.addr  = tbl_word;
+    tbl_req.wdata = pwdata_i;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pready_o      <= 1'b0;
+      pslverr_o     <= 1'b0;
+      prdata_o      <= '0;
+      reg_access_q  <= 1'b0;
+      cal_tbl_req_o <= '0;
+      gdl_tbl_req_o <= '0;
+    end else begin
+      pready_o <= 1'b0;
+      if (start_access) begin
+        if (is_table && !access_err) begin
+          reg_access_q <= 1'b0;
+          if (is_cal_tbl) begin
+            cal_tbl_req_o <= tbl_req;
+          end else begin
+            gdl_tbl_req_o <= tbl_req;
+          end
+        end else begin
+          reg_access_q <= 1'b1;
+          pready_o     <= 1'b1;
+          pslverr_o    <= access_err;
+          prdata_o     <= (access_err || pwrite_i) ? '0 : rdata;
+        end
+      end
+
+      if (cal_tbl_req_o.req && cal_tbl_rsp_i.ack) begin
+        cal_tbl_req_o.req <= 1'b0;
+        pready_o          <= 1'b1;
+        pslverr_o         <= 1'b0;
+        prdata_o          <= cal_tbl_req_o.we ? '0 : cal_tbl_rsp_i.rdata;
+      end
+      if (gdl_tbl_req_o.req && gdl_tbl_rsp_i.ack) begin
+        gdl_tbl_req_o.req <= 1'b0;
+        pready_o          <= 1'b1;
+        pslverr_o         <= 1'b0;
+        prdata_o          <= gdl_tbl_req_o.we ? '0 : gdl_tbl_rsp_i.rdata;
+      end
+    end
+  end
+
+  // control pulses
+  logic swap_write;
+
+  assign swap_write = reg_write && is_ctrl && pstrb_i[0] && pwdata_i[0] && !swap_pend;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ctrl_o         <= '0;
+      lane_err_clr_o <= '0;
+    end else begin
+      ctrl_o.swap_req  <= swap_write;
+      ctrl_o.ps_clear  <= reg_write && is_ctrl && pstrb_i[0] && pwdata_i[1];
+      ctrl_o.cnt_clear <= reg_write && is_ctrl && pstrb_i[0] && pwdata_i[2];
+      for (int i = 0; i < NumLaneWords; i++) begin
+        for (int b = 0; b < 32; b++) begin
+          if (32 * i + b < NumLanes) begin
+            lane_err_clr_o[32*i+b] <= reg_write && is_lane_err[i] && wmask[b] && pwdata_i[b];
+          end
+        end
+      end
+    end
+  end
+
+  // lane enables
+  logic [NumLanes-1:0] lane_en_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      lane_en_q <= '1;
+    end else begin
+      for (int l = 0; l < NumLanes; l++) begin
+        if (reg_write && is_lane_en[l/32] && wmask[l%32]) begin
+          lane_en_q[l] <= pwdata_i[l%32];
+        end
+      end
+    end
+  end
+
+  assign lane_en_o   = lane_en_q;
+  assign lane_en_pad = LanePadW'(lane_en_q);
+
+  // sticky events, a new event wins over its clear
+  logic [2:0] events_set;
+  logic [2:0] events_clr;
+
+  assign events_set = {
+    tcs_status_i.strobe_error, tcs_status_i.resync_off_strobe, tcs_status_i.marker_off_strobe
+  };
+  assign events_clr = (reg_write && is_events) ? (pwdata_i[2:0] & wmask[2:0]) : '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      events_q <= '0;
+    end else begin
+      events_q <= (events_q & ~events_clr) | events_set;
+    end
+  end
+
+  // swap: wait for the marker crossing, let the old bank drain, then copy
+  logic [DrainW-1:0] drain_q;
+  logic cal_done_q;
+  logic gdl_done_q;
+  logic copy_now;
+
+  assign copy_now = swap_state_q == SwapDrain && drain_q == '0;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_state_q <= SwapIdle;
+      drain_q      <= '0;
+      cal_done_q   <= 1'b0;
+      gdl_done_q   <= 1'b0;
+      copy_o       <= 1'b0;
+    end else begin
+      copy_o <= copy_now;
+      unique case (swap_state_q)
+        SwapIdle: begin
+          if (swap_write) begin
+            swap_state_q <= SwapApply;
+          end
+        end
+        SwapApply: begin
+          if (tcs_status_i.swap_applied) begin
+            swap_state_q <= SwapDrain;
+            drain_q      <= DrainW'(DrainCycles);
+          end
+        end
+        SwapDrain: begin
+          drain_q <= drain_q - DrainW'(1);
+          if (copy_now) begin
+            swap_state_q <= SwapCopy;
+            cal_done_q   <= 1'b0;
+            gdl_done_q   <= 1'b0;
+          end
+        end
+        SwapCopy: begin
+          cal_done_q <= cal_done_q || cal_copy_done_i;
+          gdl_done_q <= gdl_done_q || gdl_copy_done_i;
+          if ((cal_done_q || cal_copy_done_i) && (gdl_done_q || gdl_copy_done_i)) begin
+            swap_state_q <= SwapIdle;
+          end
+        end
+        default: swap_state_q <= SwapIdle;
+      endcase
+    end
+  end
+
+  // register banks
+  logic [1:0] bank_we;
+  logic [1:0] bank_copy;
+
+  for (genvar b = 0; b < 2; b++) begin : gen_bank
+    assign bank_we[b]   = reg_write && is_shadow && shadow_bank == 1'(b);
+    assign bank_copy[b] = copy_now && shadow_bank == 1'(b);
+
+    eul_csr_bank u_bank (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .we_i        (bank_we[b]),
+        .word_i      (bank_word),
+        .wdata_i     (pwdata_i),
+        .wmask_i     (wmask),
+        .copy_i      (bank_copy[b]),
+        .copy_words_i(bank_words[1-b]),
+        .words_o     (bank_words[b]),
+        .cal_cfg_o   (cal_cfg_o[b]),
+        .egc_cfg_o   (egc_cfg_o[b]),
+        .jet_cfg_o   (jet_cfg_o[b]),
+        .sum_cfg_o   (sum_cfg_o[b]),
+        .trk_cfg_o   (trk_cfg_o[b]),
+        .muo_cfg_o   (muo_cfg_o[b]),
+        .gdl_cfg_o   (gdl_cfg_o[b]),
+        .tcs_cfg_o   (tcs_cfg_o[b])
+    );
+  end
+
+  // apb protocol
+  `EUL_ASSERT(ApbEnableNeedsSelect, penable_i |-> psel_i)
+  `EUL_ASSERT(ApbSetupThenAccess, psel_i && !penable_i |=> psel_i && penable_i)
+  `EUL_ASSERT(ApbEnableAfterSetup, $rose(penable_i) |-> $past(psel_i && !penable_i))
+  `EUL_ASSERT(ApbStableWhileWaiting,
+              psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(paddr_i)
+              && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
+  `EUL_ASSERT(ReadyOneCycle, pready_o |=> !pready_o)
+  `EUL_ASSERT(ErrorOnlyWithReady, pslverr_o && pready_o |-> prdata_o == '0)
+
+  // tables
+  `EUL_ASSERT(CalReqHeld, cal_tbl_req_o.req && !cal_tbl_rsp_i.ack |=> $stable(cal_tbl_req_o))
+  `EUL_ASSERT(GdlReqHeld, gdl_tbl_req_o.req && !gdl_tbl_rsp_i.ack |=> $stable(gdl_tbl_req_o))
+  `EUL_ASSERT(OneTableReq, !(cal_tbl_req_o.req && gdl_tbl_req_o.req))
+  `EUL_ASSERT(NoTableReqWhilePending, cal_tbl_req_o.req || gdl_tbl_req_o.req |-> !swap_pend)
+  `EUL_ASSERT(CopyAfterApply, copy_o |-> swap_state_q == SwapCopy)
+
+endmodule
