@@ -16,6 +16,9 @@ rtl/eul_sum.sv
 // eul_muo
 rtl/eul_muo.sv
 // eul_srt
+rtl/eul_srt_row.sv
+rtl/eul_srt_merge.sv
+rtl/eul_srt_final.sv
 rtl/eul_srt.sv
 // eul_trk
 rtl/eul_trk.sv
