@@ -561,6 +561,12 @@ void Model::evaluate_candidate(int l) {
   bool crc_ok = calc::frame_crc(w) == uint16_t(side >> 14);
   uint16_t x = uint16_t((side >> 1) & 0xFFF);
 
+  auto previous_number = [&](const Tag& tag) -> int {
+    if (!lock_uses_previous_tag) return (tag.xnum + 4095) & 0xFFF;
+    for (auto& other : tags_)
+      if (other.index + 1 == tag.index) return other.xnum;
+    return -1;
+  };
   const Tag* ct = tag_at(c.start);
   int phase = ct ? int(c.start - ct->start) : 0;
   bool pass = false;
@@ -571,7 +577,7 @@ void Model::evaluate_candidate(int l) {
       pass = true;
       skew = phase;
       part_from = ct->index + 1;
-    } else if (x == ((ct->xnum + 4095) & 0xFFF) && phase + 10 <= 12) {
+    } else if (x == previous_number(*ct) && phase + 10 <= 12) {
       pass = true;
       skew = phase + 10;
       part_from = ct->index;

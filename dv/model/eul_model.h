@@ -381,6 +381,12 @@ class Model {
   // table clear after reset is done within this many cycles of the first active cycle
   static constexpr int kClearCycles = 31;
 
+  // A candidate of the previous crossing is accepted when X equals C's number minus 1, as written.
+  // At the alignment marker that number is 4095, not the number the previous crossing carried,
+  // so lanes with skew 10 to 12 fail their first candidate. Setting this compares X with the
+  // number in the tag of crossing C-1 instead.
+  bool lock_uses_previous_tag = false;
+
  private:
   struct Event {
     uint64_t early, late;

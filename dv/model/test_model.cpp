@@ -1,0 +1,933 @@
+#include <cmath>
+#include <cstdio>
+#include <cstring>
+#include <functional>
+#include <set>
+#include <sstream>
+#include <string>
+#include <vector>
+
+#include "eul_model.h"
+
+using namespace eul;
+
+namespace {
+
+int failures = 0;
+
+struct Check {
+  std::string reason;
+  void expect(bool ok, const std::string& what) {
+    if (!ok && reason.empty()) reason = what;
+  }
+  template <typename A, typename B>
+  void eq(const A& got, const B& want, const std::string& what) {
+    if ((long long)got != (long long)want && reason.empty()) {
+      std::ostringstream s;
+      s << what << " got " << (long long)got << " want " << (long long)want;
+      reason = s.str();
+    }
+  }
+};
+
+void run(const char* name, const std::function<void(Check&)>& body) {
+  Check c;
+  body(c);
+  if (c.reason.empty()) {
+    std::printf("TEST %s PASS\n", name);
+  } else {
+    std::printf("TEST %s FAIL %s\n", name, c.reason.c_str());
+    ++failures;
+  }
+}
+
+calc::TowerGrid empty_grid() { return calc::TowerGrid{}; }
+
+int count_valid(const calc::EgcRows& rows) {
+  int n = 0;
+  for (auto& r : rows)
+    for (auto& e : r) n += e.valid;
+  return n;
+}
+
+int count_valid(const calc::JetRows& rows) {
+  int n = 0;
+  for (auto& r : rows)
+    for (auto& j : r) n += j.valid;
+  return n;
+}
+
+// a bench that drives the model at the pins with well-formed frames
+
+struct Bench {
+  Model m;
+  Pins pins;
+  uint64_t t = 0;
+  bool started = false;
+  uint64_t t0 = 0;
+  std::array<int, kNumLanes> skew{};
+  std::set<uint64_t> markers;  // crossing indices that carry an orbit marker
+  std::set<uint64_t> resyncs;
+  std::vector<uint16_t> xnum;  // sender view of each crossing number
+  std::function<uint32_t(int lane, uint64_t crossing, int word)> payload = [](int, uint64_t, int) { return 0u; };
+  std::function<void(int lane, uint64_t crossing, std::array<uint64_t, kRows>&)> corrupt;
+  std::set<uint64_t> busy_cycles;
+  bool auto_done = true;
+  std::vector<std::pair<uint64_t, uint64_t>> done_at;  // cycle of the last beat per record
+
+  uint16_t sender_xnum(uint64_t n) {
+    while (xnum.size() <= n) {
+      uint64_t i = xnum.size();
+      uint16_t v = i == 0 ? 0 : uint16_t((xnum.back() + 1) & 0xFFF);
+      if (markers.count(i)) v = 0;
+      xnum.push_back(v);
+    }
+    return xnum[n];
+  }
+
+  void reset(int cycles = 3) {
+    pins = Pins{};
+    pins.rst_n = false;
+    for (int i = 0; i < cycles; ++i) edge();
+    pins.rst_n = true;
+  }
+
+  // start crossings at the next edge
+  void start() {
+    started = true;
+    t0 = t;
+  }
+
+  bool is_start(uint64_t c) const { return started && c >= t0 && (c - t0) % kXingCycles == 0; }
+  uint64_t index_at(uint64_t c) const { return (c - t0) / kXingCycles; }
+
+  void edge() {
+    Pins p = pins;
+    if (p.rst_n && started) {
+      p.strobe = is_start(t);
+      p.orbit = pins.orbit || (is_start(t) && markers.count(index_at(t)));
+      p.resync = pins.resync || (is_start(t) && resyncs.count(index_at(t)));
+      p.daq_busy = busy_cycles.count(t) > 0;
+      for (int l = 0; l < kNumLanes; ++l) {
+        int s = skew[l];
+        if (t < t0 + s) {
+          p.lane_word[l] = 0;
+          p.lane_valid[l] = false;
+          continue;
+        }
+        uint64_t n = (t - t0 - s) / kXingCycles;
+        int k = int((t - t0 - s) % kXingCycles);
+        std::array<uint32_t, kRows> pl{};
+        for (int w = 0; w < kRows; ++w) pl[w] = payload(l, n, w);
+        auto f = calc::make_frame(pl, sender_xnum(n));
+        if (corrupt) corrupt(l, n, f);
+        p.lane_word[l] = f[k];
+        p.lane_valid[l] = true;
+      }
+    }
+    m.step(p);
+    // the stream drains one record per drain_cycles
+    if (auto_done && drained < m.records.size() && t >= next_done) {
+      m.record_done();
+      ++drained;
+      next_done = t + drain_cycles;
+    }
+    ++t;
+  }
+
+  void run(uint64_t cycles) {
+    for (uint64_t i = 0; i < cycles; ++i) edge();
+  }
+
+  void run_to(uint64_t cycle) {
+    while (t <= cycle) edge();
+  }
+
+  ApbResp wr(uint32_t a, uint32_t d, uint8_t strb = 0xF) {
+    edge();
+    return m.apb_write(a, d, strb);
+  }
+  ApbResp rd(uint32_t a) {
+    edge();
+    return m.apb_read(a);
+  }
+
+  size_t drained = 0;
+  uint64_t next_done = 0;
+  uint64_t drain_cycles = kRecordBeats;
+};
+
+}  // namespace
+
+int main() {
+  // crc
+
+  run("crc_check_value", [](Check& c) {
+    const char* s = "123456789";
+    c.eq(calc::crc16(reinterpret_cast<const uint8_t*>(s), std::strlen(s)), 0x29B1, "crc");
+  });
+
+  run("crc_frame_roundtrip", [](Check& c) {
+    std::array<uint32_t, kRows> pl{};
+    for (int k = 0; k < kRows; ++k) pl[k] = 0x9E3779B9u * (k + 1);
+    auto f = calc::make_frame(pl, 0x5A5);
+    uint32_t side = calc::frame_side(f);
+    c.eq(side & 1, 1, "start flag");
+    c.eq((side >> 1) & 0xFFF, 0x5A5, "crossing number");
+    c.eq((side >> 13) & 1, 0, "reserved");
+    c.eq(calc::frame_crc(f), side >> 14, "crc field");
+    // the crc field sits in S[14..29], word 4 bit 34 up to word 9 bit 34
+    c.eq((f[4] >> 34) & 1, (side >> 14) & 1, "crc bit 0 place");
+    c.eq((f[9] >> 34) & 1, (side >> 29) & 1, "crc bit 15 place");
+    // independent bit-serial reference over the 350 bits
+    std::vector<bool> bits;
+    for (int k = 0; k < kRows; ++k)
+      for (int b = 34; b >= 0; --b) {
+        int sidx = 3 * k + (b - 32);
+        bool v = (f[k] >> b) & 1;
+        if (b >= 32 && sidx >= 14) v = false;
+        bits.push_back(v);
+      }
+    uint16_t crc = 0xFFFF;
+    for (bool v : bits) {
+      uint32_t x = (uint32_t(crc) << 1) ^ (v ? 0x10000u : 0);
+      if (x & 0x10000) x ^= 0x11021;
+      crc = uint16_t(x);
+    }
+    c.eq(crc, side >> 14, "serial reference");
+    auto g = f;
+    g[3] ^= 1ull << 7;
+    c.expect(calc::frame_crc(g) != (calc::frame_side(g) >> 14), "flipped payload bit not seen");
+  });
+
+  // decode
+
+  run("decode_corners", [](Check& c) {
+    const int code[] = {0, 1, 63, 64, 65, 127, 128, 129, 191, 192, 193, 255};
+    const int lin[] = {0, 1, 63, 64, 66, 190, 192, 196, 444, 448, 456, 952};
+    for (size_t i = 0; i < sizeof(code) / sizeof(code[0]); ++i)
+      c.eq(calc::decode(uint8_t(code[i])), lin[i], "code " + std::to_string(code[i]));
+    for (int x = 1; x < 256; ++x) c.expect(calc::decode(uint8_t(x)) > calc::decode(uint8_t(x - 1)), "not increasing");
+  });
+
+  run("tower_gain_mask_pileup", [](Check& c) {
+    calc::CodeGrid em{}, had{};
+    calc::CalConfig cfg;
+    cfg.occ_thr = 4;
+    cfg.em_gain.fill(64);
+    cfg.had_gain.fill(64);
+    cfg.em_gain[3] = 128;
+    em[3][10] = 255;  // 952 * 2 clamps to 1023
+    had[3][10] = 5;
+    em[3][11] = 100;  // 136, masked dead
+    cfg.dead[3][11] = true;
+    em[3][12] = 5;    // occupied, 10 after gain
+    em[3][13] = 4;    // not occupied, equal to the threshold
+    had[3][14] = 200; // hot, masked
+    cfg.hot[3][14] = true;
+    for (int col = 20; col < 22; ++col) em[3][col] = 9;  // two more occupied
+    cfg.pu_em[3][1] = 3;
+    cfg.pu_had[3][1] = 7;
+    // four occupied towers give bin 1
+    em[3][30] = 50;
+    auto r = calc::calorimeter(em, had, cfg);
+    c.eq(r.occ[3], 5, "occupancy excludes masked towers");
+    c.eq(r.towers[3][10].em, 1023 - 3, "gain clamp then pile-up");
+    c.eq(r.towers[3][10].had, 0, "had pile-up clamps at zero");
+    c.eq(r.towers[3][11].em, 0, "dead tower");
+    c.eq(r.towers[3][14].had, 0, "hot tower");
+    c.eq(r.towers[3][12].em, 10 - 3, "gain 2");
+    c.eq(r.towers[3][30].em, 100 - 3, "code 50");
+    c.eq(r.occ[4], 0, "empty ring");
+  });
+
+  // e/gamma
+
+  run("egc_seam_tie_one_candidate", [](Check& c) {
+    auto g = empty_grid();
+    g[5][63].em = 40;
+    g[5][0].em = 40;
+    calc::EgcConfig cfg;
+    cfg.iso_frac = 255;
+    auto rows = calc::egc(g, cfg);
+    c.eq(count_valid(rows), 1, "candidates");
+    const calc::EgCand& e = rows[2][31];
+    c.expect(e.valid, "candidate not in row 2 block 31");
+    c.eq(e.phi, 63, "phi");
+    c.eq(e.eta, 5, "eta");
+    c.eq(e.et, 80, "cluster takes both towers");
+    c.expect(calc::egc_seed(g, 5, 63, 8) && !calc::egc_seed(g, 5, 0, 8), "seed flags");
+  });
+
+  run("egc_vertical_tie", [](Check& c) {
+    auto g = empty_grid();
+    g[6][20].em = 30;
+    g[7][20].em = 30;
+    calc::EgcConfig cfg;
+    cfg.iso_frac = 255;
+    auto rows = calc::egc(g, cfg);
+    c.eq(count_valid(rows), 1, "candidates");
+    c.expect(rows[3][10].valid && rows[3][10].eta == 6, "earlier ring wins");
+  });
+
+  run("egc_cluster_window_and_cuts", [](Check& c) {
+    auto g = empty_grid();
+    // seed 50 at (8,30), neighbour 20 at (8,29) pulls the window to Q1
+    g[8][30].em = 50;
+    g[8][29].em = 20;
+    g[9][29].em = 1;
+    calc::EgcConfig cfg;
+    cfg.seed_thr = 8;
+    cfg.had_frac = 8;
+    cfg.iso_frac = 16;
+    auto rows = calc::egc(g, cfg);
+    c.eq(count_valid(rows), 1, "candidates");
+    c.eq(rows[4][15].et, 71, "Q1 sum");
+
+    // hadronic fraction: H = 9 with E = 71: 64 * 9 = 576 <= 8 * 71 = 568 fails
+    g[9][30].had = 9;
+    c.eq(count_valid(calc::egc(g, cfg)), 0, "had cut");
+    g[9][30].had = 8;  // 512 <= 568 passes
+    c.eq(count_valid(calc::egc(g, cfg)), 1, "had cut edge");
+
+    // isolation: ring energy outside the cluster, 64 * I <= 16 * E
+    g[9][30].had = 0;
+    g[10][32].had = 17;  // I = 17 + 1 (tower (9,29) is in Q1) ... Q1 holds rings 8,9 columns 29,30
+    // Q1 holds (9,29), so I = 17; 64 * 17 = 1088 <= 16 * 71 = 1136 passes
+    c.eq(count_valid(calc::egc(g, cfg)), 1, "iso pass");
+    g[10][32].had = 18;  // 1152 > 1136
+    c.eq(count_valid(calc::egc(g, cfg)), 0, "iso fail");
+    g[10][33].had = 200;  // outside the 5x5 window
+    g[10][32].had = 0;
+    c.eq(count_valid(calc::egc(g, cfg)), 1, "outside 5x5");
+  });
+
+  run("egc_threshold_and_edges", [](Check& c) {
+    auto g = empty_grid();
+    g[0][0].em = 8;  // equal to threshold, not a seed
+    g[19][40].em = 9;
+    calc::EgcConfig cfg;
+    cfg.iso_frac = 255;
+    auto rows = calc::egc(g, cfg);
+    c.eq(count_valid(rows), 1, "candidates");
+    c.expect(rows[9][20].valid && rows[9][20].eta == 19, "ring 19 seed");
+    // at ring 19 Q0 reaches outside the grid and reads zero, Q0 wins the tie
+    c.eq(rows[9][20].et, 9, "et");
+  });
+
+  // jets
+
+  run("jets_equal_pair_8_towers_apart", [](Check& c) {
+    auto g = empty_grid();
+    // super-towers (4,4) and (4,8), 8 tower columns apart
+    g[8][8].em = 100;
+    g[8][16].em = 100;
+    calc::Occupancy occ{};
+    calc::JetConfig cfg;
+    cfg.thr = 16;
+    auto rows = calc::jets(g, occ, cfg);
+    c.eq(count_valid(rows), 2, "jets");
+    c.expect(rows[4][1].valid && rows[4][1].phi == 3 && rows[4][1].et == 100, "first jet at (4,3)");
+    c.expect(rows[4][3].valid && rows[4][3].phi == 7 && rows[4][3].et == 100, "second jet at (4,7)");
+  });
+
+  run("jets_overlapping_windows", [](Check& c) {
+    auto g = empty_grid();
+    // 6 towers apart, windows overlap but central sums do not
+    g[8][8].em = 100;
+    g[8][14].em = 100;
+    calc::Occupancy occ{};
+    calc::JetConfig cfg;
+    auto rows = calc::jets(g, occ, cfg);
+    c.eq(count_valid(rows), 2, "jets");
+    c.expect(rows[4][1].valid && rows[4][1].phi == 3, "jet at (4,3)");
+    c.expect(rows[4][3].valid && rows[4][3].phi == 6, "jet at (4,6)");
+    c.eq(rows[4][3].et, 100, "window of (4,6) holds columns 5 to 8");
+  });
+
+  run("jets_eta_edges_and_seam", [](Check& c) {
+    auto g = empty_grid();
+    g[0][62].had = 50;  // super-tower (0,31)
+    g[19][2].em = 60;   // super-tower (9,1)
+    calc::Occupancy occ{};
+    calc::JetConfig cfg;
+    auto st = calc::super_towers(g);
+    c.eq(st[0][31], 50, "st (0,31)");
+    auto rows = calc::jets(st, occ, cfg);
+    c.eq(count_valid(rows), 2, "jets");
+    // (0,30) has central rows -1,0 and columns 30,31
+    c.expect(rows[0][15].valid && rows[0][15].phi == 30 && rows[0][15].et == 50, "row 0 jet");
+    c.expect(rows[9][0].valid && rows[9][0].phi == 0 && rows[9][0].et == 60, "row 9 jet");
+    // seam: super-tower (5,0) is central to (5,31) and (5,0), (6,31) and (6,0); (5,31) is earliest
+    auto g2 = empty_grid();
+    g2[10][0].em = 70;
+    auto r2 = calc::jets(g2, occ, cfg);
+    c.eq(count_valid(r2), 1, "seam jets");
+    c.expect(r2[5][15].valid && r2[5][15].phi == 31, "seam jet at (5,31)");
+  });
+
+  run("jets_pileup_and_threshold", [](Check& c) {
+    auto g = empty_grid();
+    g[0][10].em = 200;  // super-tower (0,5), jet at (0,4)
+    calc::Occupancy occ{};
+    occ[0] = 40;
+    occ[1] = 30;
+    occ[2] = 0;
+    occ[3] = 2;  // rows 0 and 1 in the window, O = 72, bin 2
+    calc::JetConfig cfg;
+    cfg.density[2] = 7;  // A = 32, PU = floor(32 * 7 / 16) = 14
+    cfg.thr = 186;
+    auto rows = calc::jets(g, occ, cfg);
+    c.expect(rows[0][2].valid, "jet");
+    c.eq(rows[0][2].et, 186, "et after pile-up");
+    cfg.thr = 187;
+    c.eq(count_valid(calc::jets(g, occ, cfg)), 0, "below threshold");
+    cfg.thr = 0;
+    cfg.density[2] = 255;  // PU = 510 clamps ET at 0, still a jet at threshold 0
+    auto r3 = calc::jets(g, occ, cfg);
+    c.expect(r3[0][2].valid && r3[0][2].et == 0, "clamped et");
+  });
+
+  // sums
+
+  run("sum_coefficients", [](Check& c) {
+    const double pi = std::acos(-1.0);
+    for (int col = 0; col < 64; ++col) {
+      c.eq(calc::tower_cos(col), std::lround(65536 * std::cos((col + 0.5) * 2 * pi / 64)), "K" + std::to_string(col));
+      c.eq(calc::tower_sin(col), std::lround(65536 * std::sin((col + 0.5) * 2 * pi / 64)), "S" + std::to_string(col));
+    }
+    for (int m = 0; m < 32; ++m)
+      c.eq(calc::jet_cos(m), std::lround(32768 * std::cos(m * 2 * pi / 32)), "J" + std::to_string(m));
+  });
+
+  run("sums_single_towers", [](Check& c) {
+    auto g = empty_grid();
+    g[4][0].em = 1000;
+    g[5][32].had = 1000;
+    g[6][32].em = 10;
+    calc::JetRows jr{};
+    calc::SumConfig cfg;
+    cfg.et_thr.fill(0xFFFFFFFF);
+    cfg.et_thr[0] = 2010;
+    cfg.et_thr[1] = 2011;
+    auto s = calc::sums(g, jr, cfg);
+    c.eq(s.et, 2010, "et");
+    // 1000 * 65457 - 1010 * 65457 = -654570, floor(-654570 / 65536) = -10
+    c.eq(s.ex, -10, "ex floors towards minus infinity");
+    // 1000 * 3216 - 1010 * 3216 = -32160 -> -1
+    c.eq(s.ey, -1, "ey");
+    c.eq(s.met2, 2u, "met2 = (-10 >>> 4)^2 + (-1 >>> 4)^2");
+    c.eq(s.bits & 3, 1, "et threshold bits");
+  });
+
+  run("sums_jets_ht", [](Check& c) {
+    calc::JetRows jr{};
+    jr[2][0] = {true, 2, 0, 1000};   // m = 1
+    jr[3][4] = {true, 3, 9, 15};     // below the HT jet threshold of 16
+    jr[4][8] = {true, 4, 16, 16};    // m = 17
+    calc::SumConfig cfg;
+    for (int t = 0; t < 8; ++t) {
+      cfg.et_thr[t] = cfg.ht_thr[t] = cfg.met2_thr[t] = cfg.mht2_thr[t] = 0xFFFFFFFF;
+    }
+    cfg.ht_thr[3] = 1016;
+    cfg.mht2_thr[7] = 0;
+    auto g = empty_grid();
+    auto s = calc::sums(g, jr, cfg);
+    c.eq(s.ht, 1016, "ht");
+    // HTx = floor((1000 * 32138 + 16 * -32138) / 32768) = floor(31623792 / 32768) = 965
+    c.eq(s.htx, 965, "htx");
+    // HTy uses J(m-8): J(-7 mod 32) = J(25) = 6393, J(9) = -6393
+    c.eq(s.hty, (1000 * 6393 - 16 * 6393) / 32768, "hty");
+    int32_t a = 965 >> 4, b = s.hty >> 4;
+    c.eq(s.mht2, uint32_t(a * a + b * b), "mht2");
+    c.eq(s.bits, (1u << 11) | (1u << 31), "threshold bits");
+  });
+
+  // muons
+
+  run("muon_duplicate_lanes_3_and_0", [](Check& c) {
+    calc::MuonSet in{};
+    in[12] = {true, 5, false, 254, 40, 30};  // lane 3
+    in[0] = {true, 6, true, 1, 41, 31};      // lane 0, phi distance 3
+    calc::MuonConfig cfg;
+    cfg.pt_thr = {10, 20, 40, 80};
+    cfg.dup_deta = 2;
+    cfg.dup_dphi = 3;
+    auto out = calc::muons(in, calc::StGrid{}, cfg);
+    c.expect(out[12].valid, "lane 3 candidate kept");
+    c.expect(!out[0].valid && out[0].duplicate, "lane 0 candidate removed, lane 3 is its a-1");
+    cfg.dup_dphi = 2;
+    out = calc::muons(in, calc::StGrid{}, cfg);
+    c.expect(out[12].valid && out[0].valid, "phi distance 3 > 2 keeps both");
+    // a larger code in lane 0 wins over lane 3
+    cfg.dup_dphi = 3;
+    in[0].pt = 45;
+    out = calc::muons(in, calc::StGrid{}, cfg);
+    c.expect(!out[12].valid && out[0].valid, "larger code wins");
+    c.eq(out[0].code, 3, "code");
+  });
+
+  run("muon_no_chain_and_iso", [](Check& c) {
+    calc::MuonSet in{};
+    in[4] = {true, 1, false, 80, 20, 100};   // lane 1
+    in[8] = {true, 1, false, 80, 20, 100};   // lane 2, removed by lane 1
+    in[12] = {true, 1, false, 80, 20, 100};  // lane 3, removed by lane 2 as received
+    calc::MuonConfig cfg;
+    cfg.pt_thr = {1, 1, 1, 1};
+    auto st = calc::StGrid{};
+    st[2][10] = 30;  // eta 20 -> a = 2, phi 80 -> b = 10
+    st[3][11] = 35;
+    st[4][10] = 1;   // outside
+    cfg.iso_thr = 64;
+    auto out = calc::muons(in, st, cfg);
+    c.expect(out[4].valid && !out[8].valid && !out[12].valid, "removals use the received set");
+    c.expect(!out[4].isolated, "iso sum 65 > 64");
+    cfg.iso_thr = 65;
+    out = calc::muons(in, st, cfg);
+    c.expect(out[4].isolated, "iso sum 65 <= 65");
+  });
+
+  // sorting
+
+  run("sort_stable_desc", [](Check& c) {
+    std::vector<uint32_t> key = {5, 9, 5, 7, 9, 1, 5};
+    std::vector<bool> valid = {true, true, true, true, true, false, true};
+    auto idx = calc::sort_desc(key, valid, 5);
+    std::vector<int> want = {1, 4, 3, 0, 2};
+    c.expect(idx == want, "order");
+    calc::MuonSet mu{};
+    mu[3] = {true, 0, false, 0, 0, 100};
+    mu[1] = {true, 0, false, 0, 0, 100};
+    mu[15] = {true, 0, false, 0, 0, 200};
+    auto s = calc::sort_muons(mu);
+    c.expect(s[0].pt == 200 && s[1].valid && s[2].valid && !s[3].valid, "muon list");
+  });
+
+  // tracks
+
+  run("track_categories", [](Check& c) {
+    calc::EgCand e{true, 10, 63, 40};  // eta_c 42, phi_c 254
+    calc::TrackSet tr{};
+    calc::TrkConfig cfg;  // deta 4, dphi 4, qmin 0, ratio 8/16 .. 32/16
+    c.eq(calc::track_category(e, tr, cfg), 0, "no track");
+    tr[5] = {true, 0, false, 2, 46, 20};  // phi distance 4 across the seam, 16*20 = 320 = 8 * 40
+    c.eq(calc::track_category(e, tr, cfg), 1, "good at ratio_lo");
+    tr[6] = {true, 0, false, 250, 38, 81};  // 1296 > 32 * 40 = 1280, best pT
+    c.eq(calc::track_category(e, tr, cfg), 2, "mismatch");
+    cfg.qmin = 1;
+    c.eq(calc::track_category(e, tr, cfg), 0, "quality cut");
+    calc::EgCand inv{};
+    c.eq(calc::track_category(inv, tr, cfg), 0, "invalid entry");
+  });
+
+  // decision
+
+  run("conditions_and_truth_table", [](Check& c) {
+    calc::Lists l;
+    l.eg[0] = {true, 7, 3, 30};
+    l.cat[0] = 1;
+    l.eg[1] = {true, 12, 3, 25};
+    l.cat[1] = 0;
+    l.mu[0].valid = true;
+    l.mu[0].pt = 20;
+    l.mu[0].eta = 50;
+    l.mu[0].quality = 9;
+    l.mu[0].isolated = false;
+    l.sum_bits = 1u << 17;
+    auto count = [](int obj, int thr, int emin, int emax, int sel, int n) {
+      return 1ull | (uint64_t(obj) << 3) | (uint64_t(thr) << 5) | (uint64_t(emin) << 21) | (uint64_t(emax) << 28) |
+             (uint64_t(sel) << 35) | (uint64_t(n) << 43);
+    };
+    c.expect(calc::condition(count(0, 25, 0, 19, 0x3, 2), l), "two e/gamma of cat 0 or 1");
+    c.expect(!calc::condition(count(0, 25, 0, 19, 0x2, 2), l), "only one electron");
+    c.expect(!calc::condition(count(0, 25, 8, 19, 0x3, 2), l), "eta window");
+    c.expect(calc::condition(count(2, 20, 50, 50, 9, 1), l), "muon quality 9");
+    c.expect(!calc::condition(count(2, 20, 50, 50, 10, 1), l), "muon quality 10");
+    c.expect(!calc::condition(count(2, 20, 50, 50, 0x10, 1), l), "muon isolation");
+    c.expect(calc::condition(count(3, 0, 0, 0, 0, 0), l) && !calc::condition(count(3, 0, 0, 0, 0, 1), l), "none");
+    c.expect(calc::condition(2 | (17 << 3), l) && !calc::condition(2 | (16 << 3), l), "sum bit");
+    c.expect(calc::condition(3, l) && !calc::condition(0, l) && !calc::condition(5, l), "true, false, reserved");
+
+    std::bitset<kNumConds> cb;
+    cb[4] = true;
+    cb[100] = true;
+    calc::AlgoConfig a;
+    a.cond = {4, 5, 100, 6};
+    a.veto = 7;
+    a.truth = 1u << 0b00101;
+    c.expect(calc::algorithm(a, cb), "index {v,c3,c2,c1,c0} = 00101");
+    a.veto = 100;
+    c.expect(!calc::algorithm(a, cb), "veto moves the index");
+  });
+
+  run("prescale_exact_counts", [](Check& c) {
+    const uint32_t factors[] = {256, 257, 300, 384, 511, 512, 1000, 2560, 65535, 0xFFFFFF};
+    for (uint32_t p : factors) {
+      uint32_t acc = 0, passed = 0;
+      for (uint64_t n = 1; n <= 3000; ++n) {
+        passed += calc::prescale(acc, p);
+        if (passed != n * 256 / p) {
+          c.expect(false, "P=" + std::to_string(p) + " N=" + std::to_string(n));
+          return;
+        }
+      }
+    }
+    uint32_t acc = 0;
+    int n = 0;
+    for (int i = 0; i < 10; ++i) n += calc::prescale(acc, 17);
+    c.eq(n, 10, "P below 256 acts as 256");
+    acc = 123;
+    n = 0;
+    for (int i = 0; i < 10; ++i) n += calc::prescale(acc, 0);
+    c.expect(n == 0 && acc == 123, "P = 0");
+  });
+
+  // cycle model
+
+  run("reset_register_values", [](Check& c) {
+    Bench b;
+    b.reset();
+    b.run(2);
+    auto r = b.rd(0x0000);
+    c.expect(!r.err && r.rdata == 0x45554C31u, "ID");
+    c.eq(b.rd(0x0020).rdata, 0xFFFFFFFFu, "LANE_EN0");
+    c.eq(b.rd(0x0028).rdata, 0xFFFu, "LANE_EN2");
+    c.eq(b.rd(0x1064).rdata, 0x1008u, "EGC_CUTS shadow");
+    c.eq(b.rd(0x2140).rdata, 0x0404u, "TRK_WINDOW active");
+    c.eq(b.rd(0x20C0).rdata, 0xFFFFFFFFu, "SUM_ET_THR");
+    c.eq(b.rd(0x21A0).rdata, 0u, "TCS_RULE");
+    c.expect(b.rd(0x002C).err, "unmapped global");
+    c.expect(b.rd(0x1054).err, "unmapped bank offset");
+    c.expect(b.wr(0x0000, 1).err, "write ID");
+    c.expect(b.wr(0x0030, 1).err, "write LANE_LOCK");
+    c.expect(b.wr(0x2000, 1).err, "write active window");
+    c.expect(!b.wr(0x1000, 0x1FF).err, "write shadow");
+    c.eq(b.rd(0x1000).rdata, 0xFFu, "reserved bits");
+    c.eq(b.rd(0x2000).rdata, 4u, "active untouched");
+    c.expect(!b.wr(0x1004, 0x00AB, 0x1).err, "byte write");
+    c.eq(b.rd(0x1004).rdata, 0x40ABu, "byte strobe");
+    c.expect(b.wr(0x4000, 1, 0x7).err, "table partial strobe");
+    c.expect(!b.wr(0x7000 + 4 * 3, 0xFFFFFFFF).err, "table write");
+    c.eq(b.rd(0x700C).rdata, 0xFFFFFFu, "prescale field");
+    c.expect(b.rd(0x4000 + 4 * 80).err, "past CAL_MASK");
+    c.expect(b.rd(0x0104 + 4 * 75).err, "past LANE_STAT");
+    b.run(40);
+    auto s = b.rd(0x0008);
+    c.eq(s.mask & 0x1F, 0x1Fu, "STATUS determinate after the clear");
+    c.eq(s.rdata & 0x1F, 0u, "STATUS after clear");
+  });
+
+  // program bank B through the shadow window with a one-condition algorithm
+  auto program = [](Bench& b, int algo, uint32_t prescale) {
+    b.wr(0x6000, 3);                      // condition 0 true
+    b.wr(0x7000 + 16 * algo + 8, 1u << 31);  // all selects on condition 0
+    b.wr(0x7000 + 16 * algo + 12, prescale);
+    b.wr(0x1180 + 4 * (algo / 32), 1u << (algo % 32));
+  };
+
+  auto bring_up = [&](Bench& b, uint64_t marker, bool swap) {
+    b.reset();
+    b.run(40);
+    program(b, 0, 256);
+    if (swap) b.wr(0x0004, 1);
+    b.start();
+    b.markers.insert(marker);
+  };
+
+  for (bool prev_tag : {false, true}) {
+    std::string name = prev_tag ? "link_lock_previous_tag_number" : "link_lock_and_trigger_enable";
+    run(name.c_str(), [&](Check& c) {
+      Bench b;
+      b.m.lock_uses_previous_tag = prev_tag;
+      for (int l = 0; l < kNumLanes; ++l) b.skew[l] = l % 13;
+      bring_up(b, 3, true);
+      uint64_t tm = b.t0 + 30;
+      b.run_to(tm + 200);
+      c.expect(b.m.aligned(), "aligned");
+      bool all = true;
+      for (int l = 0; l < kNumLanes; ++l) {
+        const LaneState& s = b.m.lane(l);
+        c.expect(!s.masked && !s.sticky, "no error on a hunting lane");
+        if (b.skew[l] == 10 && !prev_tag) {
+          // frame M-1 starts at t_M and carries number 2 where C's number minus 1 is 4095
+          c.expect(!s.locked && (s.bad_phases & 1), "lane " + std::to_string(l) + " literal rule");
+          all = false;
+          continue;
+        }
+        if (b.skew[l] > 10 && !prev_tag && !s.locked) {
+          // a look-alike may hide the first frame start, the lane then locks a crossing later or not at all
+          all = false;
+          continue;
+        }
+        if (!s.locked) {
+          c.expect(false, "lane " + std::to_string(l) + " not locked");
+          break;
+        }
+        c.eq(s.skew, b.skew[l], "skew lane " + std::to_string(l));
+      }
+      c.eq(b.m.link_ready(), all, "link ready");
+      for (auto& d : b.m.decisions) {
+        if (d.crossing <= 3) c.expect(!d.trig_en && !d.accept, "guarded crossing " + std::to_string(d.crossing));
+        c.eq(d.cycle, b.t0 + 10 * d.crossing + 96, "decision cycle");
+      }
+      const CrossingResult* x3 = b.m.crossing(3);
+      c.expect(x3 && x3->tag.first && x3->tag.xnum == 0 && x3->tag.bank == 1, "marker crossing tag uses bank B");
+      const CrossingResult* x2 = b.m.crossing(2);
+      c.expect(x2 && x2->tag.bank == 0 && x2->tag.xnum == 2, "crossing before the marker uses bank A");
+      bool any_accept = false;
+      for (auto& d : b.m.decisions) any_accept |= d.accept;
+      c.eq(any_accept, all, "accepts once enabled");
+      auto st = b.rd(0x0008);
+      c.eq(st.rdata & 0x1F, all ? 0x19u : 0x01u, "STATUS bank, trig-en, link ready");
+      auto ls = b.rd(0x0100 + 4 * 12);
+      if (prev_tag || b.m.lane(12).locked) c.eq(ls.rdata & 0x7F, 0x10u | 12u, "LANE_STAT 12");
+      auto ls9 = b.rd(0x0100 + 4 * 9);
+      c.eq(ls9.rdata & 0x7F, 0x10u | 9u, "LANE_STAT 9");
+    });
+  }
+
+  run("swap_copy_and_pending", [&](Check& c) {
+    Bench b;
+    bring_up(b, 2, true);
+    b.wr(0x1000, 9);  // ignored while pending
+    c.expect(b.m.swap_pending(), "pending");
+    uint64_t tm = b.t0 + 20;
+    b.run_to(tm);
+    c.eq(b.m.active_bank(), 1, "flips at the marker crossing");
+    auto w = b.m.swap_clear_window();
+    c.eq(w.first, tm + 86, "earliest clear");
+    c.eq(w.second, tm + 146, "latest clear");
+    b.run_to(tm + 50);
+    auto e = b.wr(0x1004, 0x1234);
+    c.expect(e.err && !e.err_open, "shadow write while pending");
+    c.expect(b.rd(0x4000).err, "table read while pending");
+    b.run_to(tm + 150);
+    c.expect(!b.m.swap_pending(), "pending clear");
+    auto r = b.rd(0x1180);
+    c.expect(!r.err && r.rdata == 1 && r.mask == 0xFFFFFFFFu, "shadow holds the copy of the active bank");
+    c.eq(b.rd(0x7008).rdata, 1u << 31, "table copied");
+    c.eq(b.rd(0x1000).rdata, 4u, "write during pending dropped");
+    auto s = b.rd(0x0008);
+    c.eq(s.rdata & 3, 1u, "STATUS");
+  });
+
+  run("swap_waits_for_marker", [&](Check& c) {
+    Bench b;
+    b.reset();
+    b.run(40);
+    b.start();
+    b.markers.insert(1);
+    b.run(12);
+    b.wr(0x0004, 1);  // after the marker crossing
+    b.run(100);
+    c.eq(b.m.active_bank(), 0, "no marker yet");
+    c.expect(b.m.swap_pending(), "still pending");
+    uint64_t next = (b.t - b.t0) / 10 + 2;
+    b.markers.insert(next);
+    b.run(30);
+    c.eq(b.m.active_bank(), 1, "swapped at the next marker");
+    const CrossingResult* x = b.m.crossing(next);
+    c.expect(x && x->tag.bank == 1 && x->tag.first, "marker crossing bank");
+    const CrossingResult* y = b.m.crossing(next - 1);
+    c.expect(y && y->tag.bank == 0, "crossing before");
+  });
+
+  run("resync_guard_marker_same_and_next", [&](Check& c) {
+    for (int delta : {0, 1, 2}) {
+      Bench b;
+      bring_up(b, 1, false);
+      b.run_to(b.t0 + 300);
+      c.expect(b.m.link_ready(), "ready before resync");
+      uint64_t tn = (b.t - b.t0) / 10 + 2;
+      b.resyncs.insert(tn);
+      b.markers.insert(tn + delta);
+      b.run_to(b.t0 + 10 * tn + 300);
+      const CrossingResult* x = b.m.crossing(tn);
+      c.expect(x && !x->tag.trig_en, "resync crossing guarded");
+      bool later_enabled = false;
+      for (auto& d : b.m.decisions)
+        if (d.crossing > tn && d.trig_en) later_enabled = true;
+      if (delta < 2) {
+        c.expect(!later_enabled, "marker at T+" + std::to_string(delta) + " must not end the guard");
+        c.expect(!b.m.aligned(), "alignment cleared by the lock drop");
+      } else {
+        c.expect(later_enabled, "marker at T+2 ends the guard");
+        const CrossingResult* m = b.m.crossing(tn + 2);
+        c.expect(m && !m->tag.trig_en, "marker crossing itself is guarded");
+      }
+      const CrossingResult* before = b.m.crossing(tn - 1);
+      c.expect(before && before->taking_part.count() == kNumLanes, "crossing before T read with the old locks");
+      const CrossingResult* at = b.m.crossing(tn);
+      c.expect(at && at->taking_part.count() == 0, "crossing T read after the drop");
+    }
+  });
+
+  run("failed_candidate_marks_phase_not_mask", [&](Check& c) {
+    Bench b;
+    // the frame of the marker crossing on lane 5 has a CRC error, so the candidate at phase 0 fails
+    b.corrupt = [](int l, uint64_t n, std::array<uint64_t, kRows>& f) {
+      if (l == 5 && n == 1) f[6] ^= 1ull << 9;
+    };
+    bring_up(b, 1, false);
+    b.run_to(b.t0 + 10 + 80);
+    c.expect(!b.m.lane(5).locked, "lane 5 must not lock at a bad phase");
+    c.expect(b.m.lane(5).bad_phases & 1, "phase 0 marked bad");
+    c.expect(!b.m.lane(5).masked && !b.m.lane(5).sticky, "hunting never masks");
+    c.expect(b.m.lane(4).locked && b.m.lane(6).locked, "other lanes lock");
+    c.expect(!b.m.link_ready(), "link not ready");
+    auto r = b.rd(0x0040);
+    c.eq(r.rdata, 0u, "LANE_ERR0");
+  });
+
+  run("frame_error_mask_and_clear", [&](Check& c) {
+    Bench b;
+    uint64_t bad = 30;
+    b.corrupt = [&bad](int l, uint64_t n, std::array<uint64_t, kRows>& f) {
+      if (l == 7 && n == bad) f[3] ^= 1;  // CRC error
+    };
+    b.skew[7] = 5;
+    bring_up(b, 1, false);
+    b.run_to(b.t0 + 10 * (bad + 3));
+    const CrossingResult* x = b.m.crossing(bad);
+    c.expect(x && x->lane_err[7] && x->lane_err.count() == 1, "lane error of the crossing");
+    const CrossingResult* y = b.m.crossing(bad + 1);
+    c.expect(y && !y->taking_part[7] && y->taking_part[6], "masked from the next crossing");
+    c.expect(x && x->taking_part[7], "still used in the failing crossing");
+    c.expect(b.m.lane(7).locked, "masked lane stays locked");
+    b.run(4);
+    auto r = b.rd(0x0040);
+    c.expect((r.rdata >> 7) & 1, "LANE_ERR0 sticky");
+    auto s = b.rd(0x0100 + 4 * 7);
+    c.eq(s.rdata >> 16, 1u, "error count");
+    b.wr(0x0040, 1u << 7);
+    uint64_t wc = b.t - 1;
+    b.run(30);
+    c.expect(!b.m.lane(7).masked, "clear");
+    uint64_t first = 0;
+    for (uint64_t n = bad + 1; n < bad + 10; ++n) {
+      const CrossingResult* z = b.m.crossing(n);
+      if (z && z->taking_part[7]) {
+        first = n;
+        break;
+      }
+    }
+    uint64_t read0 = b.t0 + 10 * first + 14;
+    c.expect(first && read0 >= wc + 2 && read0 < wc + 12, "clear at the first word-0 read two cycles on");
+    c.eq(b.rd(0x0100 + 4 * 7).rdata >> 16, 1u, "count kept");
+  });
+
+  run("busy_and_held_vetoes", [&](Check& c) {
+    Bench b;
+    bring_up(b, 1, false);
+    b.auto_done = false;
+    b.run_to(b.t0 + 200);
+    // every enabled crossing now accepts until six records are held
+    int accepts = 0, held_veto = 0;
+    for (auto& d : b.m.decisions) {
+      accepts += d.accept;
+      held_veto += d.veto_held;
+    }
+    c.eq(accepts, 0, "bank A has no algorithm");
+    b.wr(0x0004, 1);
+    uint64_t m = (b.t - b.t0) / 10 + 2;
+    b.markers.insert(m);
+    uint64_t busy_x = m + 3;
+    b.busy_cycles.insert(b.t0 + 10 * busy_x + 95);
+    b.busy_cycles.insert(b.t0 + 10 * (busy_x + 1) + 94);  // one cycle early, no veto
+    b.run_to(b.t0 + 10 * (m + 20) + 100);
+    accepts = 0;
+    for (auto& d : b.m.decisions) {
+      if (d.crossing == busy_x) c.expect(d.final_or && !d.accept && d.veto_busy, "busy veto at t_n + 95");
+      if (d.crossing == busy_x + 1) c.expect(d.accept, "busy in t_n + 94 does not veto");
+      accepts += d.accept;
+      held_veto += d.veto_held;
+    }
+    c.eq(accepts, 6, "six records held");
+    c.expect(held_veto > 0, "held veto");
+    c.eq(b.m.records.size(), 6u, "records");
+    c.eq(b.m.records[5].beat[0] >> 32, 5u, "event number");
+    auto dc = b.rd(0x001C);
+    c.expect(dc.rdata > 0, "DEAD_CNT");
+    c.eq(b.rd(0x0018).rdata, 6u, "EVENT_CNT");
+    c.eq((b.rd(0x0008).rdata >> 8) & 15, 6u, "records held");
+    // release one record and the next crossing accepts
+    b.m.record_done();
+    size_t before = b.m.records.size();
+    b.run(30);
+    c.eq(b.m.records.size(), before + 1, "accept after release");
+  });
+
+  run("trigger_rule", [&](Check& c) {
+    Bench b;
+    b.drain_cycles = 1;
+    bring_up(b, 1, true);
+    b.run_to(b.t0 + 10 * 30);
+    // at most 2 accepts in the 4 earlier crossings, in bank A after the copy
+    c.expect(!b.wr(0x11A0, (2u << 16) | 5).err, "rule write");
+    b.wr(0x0004, 1);
+    uint64_t m = (b.t - b.t0) / 10 + 2;
+    b.markers.insert(m);
+    b.run_to(b.t0 + 10 * (m + 30) + 100);
+    std::vector<int> acc;
+    for (auto& d : b.m.decisions)
+      if (d.crossing >= m) acc.push_back(d.accept);
+    // pattern: two accepts, two vetoed, repeating
+    bool ok = acc.size() > 12;
+    for (size_t i = 0; i + 1 < acc.size() && ok; ++i) {
+      int n = 0;
+      for (size_t j = (i >= 4 ? i - 4 : 0); j < i; ++j) n += acc[j];
+      if (i >= 4 && acc[i] != (n < 2)) ok = false;
+    }
+    c.expect(ok, "rule window 5 count 2");
+    // the crossings before the swap all accepted, so the pattern starts with three vetoes
+    c.expect(acc.size() > 8 && !acc[0] && !acc[1] && !acc[2] && acc[3] && acc[4] && !acc[5] && !acc[6] && !acc[7] && acc[8],
+             "start of pattern");
+  });
+
+  run("record_layout", [&](Check& c) {
+    Bench b;
+    b.payload = [](int l, uint64_t, int k) -> uint32_t {
+      if (l == 20 && k == 3) return 60;                 // EM code 60, ring 6, column 20
+      if (l == 72 && k == 0) return (1u << 31) | (3u << 27) | (1u << 26) | (10u << 18) | (33u << 11);
+      if (l == 72 && k == 1) return 77;
+      return 0;
+    };
+    bring_up(b, 1, true);
+    b.run_to(b.t0 + 10 * 40);
+    c.expect(!b.m.records.empty(), "records");
+    if (b.m.records.empty()) return;
+    const Record& r = b.m.records.front();
+    uint64_t eg = r.beat[5] & 0xFFFFFFFF;
+    c.eq(eg, (1ull << 31) | (6ull << 24) | (20ull << 18) | 60ull, "e/gamma word");
+    uint64_t mu = r.beat[17] & 0xFFFFFFFF;
+    c.eq(mu, (1ull << 31) | (1ull << 30) | (1ull << 29) | (3ull << 25) | (33ull << 18) | (10ull << 10) | 77ull, "muon word");
+    c.eq(r.beat[21] & 0xFFFFFFFF, 60u, "ET");
+    c.eq(r.beat[3] >> 31 & 1, 1u, "bank");
+    c.eq(r.beat[1], 1u, "algo pre");
+    c.eq(r.beat[2], 1u, "algo post");
+    int32_t ex = int32_t(r.beat[22] & 0xFFFFFFFF);
+    c.eq(ex, (60 * calc::tower_cos(20)) >> 16, "Ex");
+  });
+
+  run("strobe_and_marker_events", [&](Check& c) {
+    Bench b;
+    b.reset();
+    b.run(5);
+    b.start();
+    b.run(25);
+    b.pins.orbit = true;  // off a crossing start
+    b.run(1);
+    b.pins.orbit = false;
+    b.run(2);
+    c.eq(b.rd(0x000C).rdata & 7, 1u, "MARKER_OFF");
+    b.run(20);
+    c.eq(b.m.crossing(3)->tag.first, true, "applied at the next start");
+    c.eq(b.rd(0x0014).rdata, 1u, "orbit");
+    b.wr(0x000C, 1);
+    b.run(2);
+    c.eq(b.rd(0x000C).rdata & 7, 0u, "cleared");
+  });
+
+  std::printf("%d failure(s)\n", failures);
+  return failures ? 1 : 0;
+}
