@@ -4,8 +4,12 @@ rtl/eul_rst_sync.sv
 rtl/eul_ram_1r1w.sv
 rtl/eul_ram_1rw.sv
 // eul_lnk
+rtl/eul_lnk_pkg.sv
+rtl/eul_lnk_time.sv
+rtl/eul_lnk_lane.sv
 rtl/eul_lnk.sv
 // eul_cal
+rtl/eul_cal_tbl.sv
 rtl/eul_cal.sv
 // eul_egc
 rtl/eul_egc.sv

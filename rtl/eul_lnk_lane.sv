@@ -1,0 +1,368 @@
+`include "eul_assert.svh"
+
+module eul_lnk_lane
+  import eul_pkg::*;
+  import eul_lnk_pkg::*;
+(
+    input  logic         clk_i,
+    input  logic         rst_ni,
+    input  lane_word_t   data_i,
+    input  logic         valid_i,
+    // verilator lint_off UNUSEDSIGNAL
+    // crossing tags and flags in the timebase serve the row header only
+    input  lnk_time_t    time_i,
+    // verilator lint_on UNUSEDSIGNAL
+    input  logic         en_i,
+    input  logic         err_clr_i,
+    output payload_t     payload_o,
+    output logic         err_o,
+    output logic         err_parity_o,
+    output logic         locked_o,
+    output lane_status_t status_o
+);
+
+  localparam int unsigned IdxW = 4;
+  localparam int unsigned SideBitsW = SideW * FrameWords;
+  localparam int unsigned SideHoldW = SideW * (FrameWords - 1);
+  localparam logic [IdxW-1:0] LastIdx = IdxW'(FrameWords - 1);
+  localparam logic [3:0] SkewWrap = 4'(CyclesPerXing);
+  // a lock or error that lands at or before the word-0 read of its own
+  // crossing must wait one more read
+  localparam logic [3:0] LastEarlyLock = 4'(TLnkRead - 11);
+  localparam logic [3:0] LastEarlyErr = LastEarlyLock - 1'b1;
+  localparam logic [LaneErrCntW-1:0] ErrCntMax = '1;
+
+  function automatic logic [15:0] crc_update(logic [15:0] crc, lane_word_t data);
+    logic [15:0] c;
+    logic feedback;
+    c = crc;
+    for (int i = LaneWordW - 1; i >= 0; i--) begin
+      feedback = c[15] ^ data[i];
+      c = {c[14:0], 1'b0} ^ (feedback ? CrcPoly : 16'h0000);
+    end
+    return c;
+  endfunction
+
+  // the crc field itself is covered as zero
+  function automatic lane_word_t crc_data(lane_word_t word, logic [IdxW-1:0] idx);
+    lane_word_t w;
+    w = word;
+    for (int j = 0; j < SideW; j++) begin
+      if (SideW * idx + j >= SideCrcLsb) begin
+        w[PayloadW+j] = 1'b0;
+      end
+    end
+    return w;
+  endfunction
+
+  // input register
+  lane_word_t word_q;
+  logic valid_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      word_q  <= '0;
+      valid_q <= 1'b0;
+    end else begin
+      word_q  <= data_i;
+      valid_q <= valid_i;
+    end
+  end
+
+  // lane buffer
+  // verilator lint_off UNUSEDSIGNAL
+  // side bits are stored with the word but not delivered
+  lane_word_t buf_word;
+  // verilator lint_on UNUSEDSIGNAL
+  logic [3:0] skew_q;
+
+  eul_ram_1r1w #(
+      .Depth(LaneBufDepth),
+      .Width(LaneWordW)
+  ) u_buf (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (1'b1),
+      .waddr_i(time_i.waddr),
+      .wdata_i(word_q),
+      .re_i   (1'b1),
+      .raddr_i(time_i.rbase + BufAddrW'(skew_q)),
+      .rdata_o(buf_word)
+  );
+
+  // frame state
+  logic busy_q, busy_d;
+  logic tent_q, tent_d;
+  logic locked_q, locked_d;
+  logic lock_new_q, lock_new_d;
+  logic [IdxW-1:0] idx_q, idx_d;
+  logic [PhaseW-1:0] start_phase_q, start_phase_d;
+  logic [15:0] crc_q, crc_d;
+  logic [SideHoldW-1:0] side_q, side_d;
+  logic all_valid_q, all_valid_d;
+  logic [CyclesPerXing-1:0] bad_q, bad_d;
+  logic [3:0] skew_d;
+  logic frame_err_d, frame_err_q;
+  logic err_parity_d, err_parity_q;
+
+  logic confirm, busy, start, active, last;
+  logic [IdxW-1:0] idx;
+  logic [15:0] crc_next;
+  logic all_valid_next;
+  logic [SideBitsW-1:0] side_all, side_bits;
+  logic start_flag;
+  xnum_t frame_xnum;
+  logic [15:0] frame_crc;
+  logic crc_ok;
+  xnum_t hunt_xnum, hunt_xnum_m1;
+  logic hunt_same, hunt_prev, hunt_pass;
+  logic [3:0] hunt_skew;
+  logic [CyclesPerXing-1:0] bad_marked;
+  xnum_t expect_xnum;
+  logic expect_parity;
+
+  // a start is taken at once and confirmed a cycle later, when the phase
+  // and alignment of its cycle are known
+  assign confirm = time_i.aligned && !bad_q[time_i.phase];
+  assign busy = busy_q && !(tent_q && !confirm);
+  assign start = !locked_q && !busy && valid_q && word_q[PayloadW+SideStartBit];
+  assign active = busy || start;
+  assign idx = busy ? idx_q : '0;
+  assign last = active && (idx == LastIdx);
+
+  assign crc_next = crc_update((idx == '0) ? CrcInit : crc_q, crc_data(word_q, idx));
+  assign all_valid_next = ((idx == '0) || all_valid_q) && valid_q;
+
+  // side bits S[3k+j] of word k
+  assign side_all = {side_q, word_q[PayloadW+:SideW]};
+  always_comb begin
+    for (int k = 0; k < FrameWords; k++) begin
+      side_bits[SideW*k+:SideW] = side_all[SideW*(FrameWords-1-k)+:SideW];
+    end
+  end
+  assign start_flag = side_bits[SideStartBit];
+  assign frame_xnum = side_bits[SideXnumLsb+:XnumW];
+  assign frame_crc = side_bits[SideCrcLsb+:16];
+  assign crc_ok = (crc_next == frame_crc);
+
+  // hunt: the frame belongs to the crossing of its first word or the one before
+  assign hunt_xnum = (start_phase_q <= 4'd1) ? time_i.xing[0].tag.xnum : time_i.xing[1].tag.xnum;
+  assign hunt_xnum_m1 = (start_phase_q <= 4'd1) ? time_i.xnum_m1[0] : time_i.xnum_m1[1];
+  assign hunt_same = (frame_xnum == hunt_xnum);
+  assign hunt_prev = (frame_xnum == hunt_xnum_m1) && (start_phase_q <= 4'(MaxSkew - CyclesPerXing));
+  assign hunt_pass = all_valid_next && crc_ok && (hunt_same || hunt_prev);
+  assign hunt_skew = hunt_same ? start_phase_q : start_phase_q + SkewWrap;
+
+  always_comb begin
+    bad_marked = bad_q;
+    bad_marked[start_phase_q] = 1'b1;
+  end
+
+  // locked: the crossing of the frame ending now, seen from two cycles back
+  always_comb begin
+    if (skew_q <= 4'd1) begin
+      expect_xnum   = time_i.xing[0].tag.xnum;
+      expect_parity = time_i.xing[0].parity;
+    end else if (skew_q <= 4'(MaxSkew - 1)) begin
+      expect_xnum   = time_i.xing[1].tag.xnum;
+      expect_parity = time_i.xing[1].parity;
+    end else begin
+      expect_xnum   = time_i.xing[2].tag.xnum;
+      expect_parity = time_i.xing[2].parity;
+    end
+  end
+
+  always_comb begin
+    busy_d = busy_q;
+    tent_d = 1'b0;
+    locked_d = locked_q;
+    lock_new_d = lock_new_q;
+    idx_d = idx_q;
+    start_phase_d = start_phase_q;
+    crc_d = crc_q;
+    side_d = side_q;
+    all_valid_d = all_valid_q;
+    bad_d = bad_q;
+    skew_d = skew_q;
+    frame_err_d = 1'b0;
+    err_parity_d = err_parity_q;
+
+    if (tent_q && confirm) begin
+      start_phase_d = time_i.phase;
+    end
+
+    if (time_i.rd0) begin
+      lock_new_d = 1'b0;
+    end
+
+    if (active) begin
+      crc_d = crc_next;
+      side_d = side_all[SideHoldW-1:0];
+      all_valid_d = all_valid_next;
+      idx_d = last ? '0 : idx + 1'b1;
+      tent_d = start;
+    end
+
+    if (locked_q) begin
+      busy_d = 1'b1;
+      if (last) begin
+        frame_err_d  = !start_flag || !all_valid_next || !crc_ok || (frame_xnum != expect_xnum);
+        err_parity_d = expect_parity;
+      end
+    end else if (last) begin
+      busy_d = hunt_pass;
+      if (hunt_pass) begin
+        locked_d = 1'b1;
+        lock_new_d = (hunt_skew <= LastEarlyLock);
+        skew_d = hunt_skew;
+        bad_d = '0;
+      end else begin
+        bad_d = (&bad_marked) ? '0 : bad_marked;
+      end
+    end else begin
+      busy_d = active;
+    end
+
+    if (time_i.drop) begin
+      busy_d = 1'b0;
+      tent_d = 1'b0;
+      locked_d = 1'b0;
+      lock_new_d = 1'b0;
+      bad_d = '0;
+      skew_d = '0;
+      frame_err_d = 1'b0;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      busy_q <= 1'b0;
+      tent_q <= 1'b0;
+      locked_q <= 1'b0;
+      lock_new_q <= 1'b0;
+      idx_q <= '0;
+      start_phase_q <= '0;
+      bad_q <= '0;
+      skew_q <= '0;
+      frame_err_q <= 1'b0;
+      err_parity_q <= 1'b0;
+    end else begin
+      busy_q <= busy_d;
+      tent_q <= tent_d;
+      locked_q <= locked_d;
+      lock_new_q <= lock_new_d;
+      idx_q <= idx_d;
+      start_phase_q <= start_phase_d;
+      bad_q <= bad_d;
+      skew_q <= skew_d;
+      frame_err_q <= frame_err_d;
+      err_parity_q <= err_parity_d;
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    crc_q <= crc_d;
+    side_q <= side_d;
+    all_valid_q <= all_valid_d;
+  end
+
+  // enable, clear, mask and error flag
+  logic en_q;
+  logic clr_q, clr_pend_q, clr_pend_d;
+  logic mask_q, mask_d;
+  logic mask_new_q, mask_new_d;
+  logic flag_q, flag_d;
+  logic part_q, part_d;
+  logic clear_now;
+  logic [LaneErrCntW-1:0] err_cnt_q, err_cnt_d;
+
+  assign clear_now = clr_pend_q || clr_q;
+
+  always_comb begin
+    mask_d = mask_q;
+    mask_new_d = mask_new_q;
+    flag_d = flag_q || frame_err_q;
+    clr_pend_d = clr_pend_q || clr_q;
+    part_d = part_q;
+
+    if (time_i.rd0) begin
+      part_d = en_q && locked_q && !lock_new_q && !(mask_q && !clear_now);
+      mask_d = ((mask_q || mask_new_q) && !clear_now) || frame_err_q;
+      mask_new_d = 1'b0;
+      flag_d = (flag_q && !clear_now) || frame_err_q;
+      clr_pend_d = 1'b0;
+    end else if (frame_err_q) begin
+      if (skew_q <= LastEarlyErr) begin
+        mask_new_d = 1'b1;
+      end else begin
+        mask_d = 1'b1;
+      end
+    end
+
+    if (time_i.drop) begin
+      mask_d = 1'b0;
+      mask_new_d = 1'b0;
+      flag_d = 1'b0;
+    end
+
+    err_cnt_d = err_cnt_q;
+    if (time_i.cnt_clear) begin
+      err_cnt_d = '0;
+    end else if (frame_err_q && (err_cnt_q != ErrCntMax)) begin
+      err_cnt_d = err_cnt_q + 1'b1;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      en_q <= 1'b0;
+      clr_q <= 1'b0;
+      clr_pend_q <= 1'b0;
+      mask_q <= 1'b0;
+      mask_new_q <= 1'b0;
+      flag_q <= 1'b0;
+      part_q <= 1'b0;
+      err_cnt_q <= '0;
+    end else begin
+      en_q <= en_i;
+      clr_q <= err_clr_i;
+      clr_pend_q <= clr_pend_d;
+      mask_q <= mask_d;
+      mask_new_q <= mask_new_d;
+      flag_q <= flag_d;
+      part_q <= part_d;
+      err_cnt_q <= err_cnt_d;
+    end
+  end
+
+  // payload of a lane not taking part reads as zero
+  payload_t payload_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      payload_q <= '0;
+    end else begin
+      payload_q <= part_q ? buf_word[PayloadW-1:0] : '0;
+    end
+  end
+
+  assign payload_o = payload_q;
+  assign err_o = frame_err_q;
+  assign err_parity_o = err_parity_q;
+  assign locked_o = locked_q;
+  assign status_o = '{
+          skew: skew_q,
+          locked: locked_q,
+          masked: mask_q || mask_new_q,
+          error: flag_q,
+          err_cnt: err_cnt_q
+      };
+
+  `EUL_ASSERT(SkewInRange, locked_q |-> skew_q <= 4'(MaxSkew))
+  `EUL_ASSERT(TentativeOnlyInHunt, tent_q |-> !locked_q && busy_q && idx_q == 4'd1)
+  `EUL_ASSERT(LockedFramesRun, locked_q |-> busy_q)
+  `EUL_ASSERT(IdxInRange, idx_q <= LastIdx)
+  `EUL_ASSERT(ErrorOnlyWhenLocked, frame_err_q |-> $past(locked_q))
+  `EUL_ASSERT(LockNewOnlyLocked, lock_new_q |-> locked_q && skew_q <= LastEarlyLock)
+
+endmodule

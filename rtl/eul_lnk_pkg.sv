@@ -1,0 +1,32 @@
+package eul_lnk_pkg;
+
+  import eul_pkg::*;
+
+  localparam int unsigned PhaseW = 4;
+  localparam int unsigned BufAddrW = $clog2(LaneBufDepth);
+  localparam int unsigned NumHist = 3;
+
+  // one crossing as seen by the lane receivers
+  typedef struct packed {
+    logic valid;
+    logic resync;
+    logic parity;
+    tag_t tag;
+  } lnk_xing_t;
+
+  // timebase shared by a group of lanes; in cycle c the crossing view is
+  // that of cycle c-2, the cycle of the word the lane is checking a cycle
+  // after it was registered
+  typedef struct packed {
+    logic aligned;
+    logic [PhaseW-1:0] phase;
+    logic rd0;
+    logic drop;
+    logic cnt_clear;
+    logic [BufAddrW-1:0] waddr;
+    logic [BufAddrW-1:0] rbase;
+    lnk_xing_t [NumHist-1:0] xing;
+    xnum_t [1:0] xnum_m1;
+  } lnk_time_t;
+
+endpackage
