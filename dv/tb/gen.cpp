@@ -1,0 +1,202 @@
+#include "gen.h"
+
+#include <algorithm>
+
+namespace tb {
+
+unsigned decode(unsigned code) {
+  code &= 0xFF;
+  if (code < 64) return code;
+  if (code < 128) return 2 * code - 64;
+  if (code < 192) return 4 * code - 320;
+  return 8 * code - 1088;
+}
+
+unsigned encode(unsigned et) {
+  for (unsigned code = 0; code < 256; ++code)
+    if (decode(code) >= et) return code;
+  return 255;
+}
+
+uint32_t track_word(const Track& t) {
+  if (!t.valid) return 0;
+  return (1u << 31) | ((t.quality & 7u) << 28) | ((t.charge & 1u) << 27) | ((t.phi & 0xFFu) << 19) |
+         ((t.eta & 0x7Fu) << 12) | (t.pt & 0xFFFu);
+}
+
+uint32_t muon_low(const Muon& m) {
+  if (!m.valid) return 0;
+  return (1u << 31) | ((m.quality & 0xFu) << 27) | ((m.charge & 1u) << 26) | ((m.phi & 0xFFu) << 18) |
+         ((m.eta & 0x7Fu) << 11);
+}
+
+uint32_t muon_high(const Muon& m) { return m.valid ? (m.pt & 0x1FFu) : 0; }
+
+Payload Event::payload(int lane) const {
+  Payload words{};
+  switch (lane_kind(lane)) {
+    case LaneKind::cal:
+      for (int k = 0; k < kFrameWords; ++k)
+        words[k] = em[2 * k][lane] | (had[2 * k][lane] << 8) | (em[2 * k + 1][lane] << 16) |
+                   (static_cast<uint32_t>(had[2 * k + 1][lane]) << 24);
+      break;
+    case LaneKind::track:
+      for (int k = 0; k < kFrameWords; ++k) words[k] = track_word(tracks[(lane - kFirstTrackLane) * 10 + k]);
+      break;
+    case LaneKind::muon:
+      for (int j = 0; j < 4; ++j) {
+        const Muon& m = muons[(lane - kFirstMuonLane) * 4 + j];
+        words[2 * j] = muon_low(m);
+        words[2 * j + 1] = muon_high(m);
+      }
+      break;
+  }
+  return words;
+}
+
+bool Event::empty() const {
+  for (int r = 0; r < kRings; ++r)
+    for (int c = 0; c < kColumns; ++c)
+      if (em[r][c] || had[r][c]) return false;
+  for (const Track& t : tracks)
+    if (t.valid) return false;
+  for (const Muon& m : muons)
+    if (m.valid) return false;
+  return true;
+}
+
+unsigned Gen::uniform(unsigned lo, unsigned hi) {
+  return std::uniform_int_distribution<unsigned>(lo, hi)(rng_);
+}
+
+bool Gen::chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
+
+void Gen::pileup(Event& event, double occupancy, unsigned max_code) {
+  for (int r = 0; r < kRings; ++r)
+    for (int c = 0; c < kColumns; ++c) {
+      if (!chance(occupancy)) continue;
+      unsigned code = uniform(1, max_code);
+      if (chance(0.5))
+        event.em[r][c] = std::max<unsigned>(event.em[r][c], code);
+      else
+        event.had[r][c] = std::max<unsigned>(event.had[r][c], code);
+    }
+}
+
+void Gen::random_codes(Event& event) {
+  for (int r = 0; r < kRings; ++r)
+    for (int c = 0; c < kColumns; ++c) {
+      event.em[r][c] = static_cast<uint8_t>(uniform(0, 255));
+      event.had[r][c] = static_cast<uint8_t>(uniform(0, 255));
+    }
+}
+
+void Gen::shower(Event& event, int ring, int col, unsigned et, bool electron) {
+  // 70% in the seed, 20% in the next column and 10% in the next ring,
+  // all inside the seed's first window
+  auto put = [&](int r, int c, unsigned value) {
+    if (r < 0 || r >= kRings) return;
+    c = (c + kColumns) % kColumns;
+    event.em[r][c] = static_cast<uint8_t>(encode(value));
+  };
+  unsigned seed = et * 7 / 10;
+  unsigned side = et * 2 / 10;
+  unsigned below = et - seed - side;
+  int next_ring = ring + 1 < kRings ? ring + 1 : ring - 1;
+  put(ring, col, seed);
+  put(ring, col + 1, side);
+  put(next_ring, col, below);
+  event.had[ring][col] = 0;
+  event.truth.push_back({electron ? Truth::electron : Truth::photon, ring, col, et});
+
+  if (electron) {
+    int slot = free_track_slot(event);
+    if (slot < 0) return;
+    Track& t = event.tracks[slot];
+    t.valid = true;
+    t.quality = 7;
+    t.charge = uniform(0, 1);
+    t.eta = static_cast<unsigned>(std::clamp(4 * ring + 2 + static_cast<int>(uniform(0, 2)) - 1, 0, 79));
+    t.phi = static_cast<unsigned>((4 * col + 2 + static_cast<int>(uniform(0, 2)) - 1 + 256) % 256);
+    t.pt = et;
+  }
+}
+
+void Gen::supertower(Event& event, int row, int stcol, unsigned et) {
+  // towers hold up to 952 each, so larger deposits use EM and HAD
+  unsigned left = et;
+  for (int q = 0; q < 4 && left; ++q) {
+    int r = 2 * row + q / 2;
+    int c = (2 * stcol + q % 2) % kColumns;
+    unsigned share = (q == 3) ? left : std::min(left, (et + 3) / 4);
+    unsigned em_part = std::min(share, 60u);
+    unsigned had_part = std::min(share - em_part, 60u);
+    // codes below 64 are linear, so small deposits land exactly
+    event.em[r][c] = static_cast<uint8_t>(em_part);
+    event.had[r][c] = static_cast<uint8_t>(had_part);
+    left -= em_part + had_part;
+  }
+  if (left) {
+    int r = 2 * row, c = (2 * stcol) % kColumns;
+    event.had[r][c] = static_cast<uint8_t>(encode(decode(event.had[r][c]) + left));
+  }
+}
+
+void Gen::jet(Event& event, int row, int stcol, unsigned et) {
+  supertower(event, row, stcol, et);
+  event.truth.push_back({Truth::jet, row, stcol, et});
+}
+
+int Gen::free_track_slot(const Event& event) {
+  std::vector<int> free;
+  for (int i = 0; i < kTracks; ++i)
+    if (!event.tracks[i].valid) free.push_back(i);
+  if (free.empty()) return -1;
+  return free[uniform(0, static_cast<unsigned>(free.size() - 1))];
+}
+
+void Gen::stray_tracks(Event& event, int count, const std::vector<std::pair<int, int>>& keep_out,
+                       unsigned deta, unsigned dphi) {
+  for (int placed = 0, tries = 0; placed < count && tries < 1000; ++tries) {
+    Track t;
+    t.valid = true;
+    t.quality = uniform(0, 7);
+    t.charge = uniform(0, 1);
+    t.eta = uniform(0, 79);
+    t.phi = uniform(0, 255);
+    t.pt = uniform(1, 200);
+    bool clear = true;
+    for (auto [ring, col] : keep_out) {
+      int de = std::abs(static_cast<int>(t.eta) - (4 * ring + 2));
+      int dp = (static_cast<int>(t.phi) - (4 * col + 2) + 512) % 256;
+      dp = std::min(dp, 256 - dp);
+      if (de <= static_cast<int>(deta) + 1 && dp <= static_cast<int>(dphi) + 1) clear = false;
+    }
+    if (!clear) continue;
+    int slot = free_track_slot(event);
+    if (slot < 0) return;
+    event.tracks[slot] = t;
+    ++placed;
+  }
+}
+
+void Gen::muon(Event& event, int index, unsigned eta, unsigned phi, unsigned pt, unsigned quality) {
+  Muon& m = event.muons[index];
+  m.valid = true;
+  m.eta = eta & 0x7F;
+  m.phi = phi & 0xFF;
+  m.pt = pt & 0x1FF;
+  m.quality = quality & 0xF;
+  m.charge = uniform(0, 1);
+  event.truth.push_back({Truth::muon, static_cast<int>(m.eta), static_cast<int>(m.phi), m.pt});
+}
+
+void Gen::random_muons(Event& event, int count) {
+  for (int i = 0; i < count; ++i) {
+    int index = static_cast<int>(uniform(0, kMuons - 1));
+    if (event.muons[index].valid) continue;
+    muon(event, index, uniform(0, 79), uniform(0, 255), uniform(0, 511), uniform(0, 15));
+  }
+}
+
+}  // namespace tb

@@ -1,0 +1,194 @@
+#include "ref.h"
+
+#include <algorithm>
+#include <cmath>
+
+#include "eul_regs.h"
+
+namespace tb {
+
+BankCfg::BankCfg() {
+  for (auto& r : regs) r = 0;
+  regs[EUL_BANK_CAL_OCC_THR / 4] = EUL_RST_CAL_OCC_THR;
+  for (unsigned r = 0; r < EUL_NUM_RINGS; ++r) regs[EUL_BANK_CAL_GAIN(r) / 4] = EUL_RST_CAL_GAIN;
+  regs[EUL_BANK_EGC_SEED_THR / 4] = EUL_RST_EGC_SEED_THR;
+  regs[EUL_BANK_EGC_CUTS / 4] = EUL_RST_EGC_CUTS;
+  regs[EUL_BANK_JET_THR / 4] = EUL_RST_JET_THR;
+  regs[EUL_BANK_SUM_HT_JET_THR / 4] = EUL_RST_SUM_HT_JET_THR;
+  for (unsigned t = 0; t < EUL_NUM_SUM_THR; ++t) {
+    regs[EUL_BANK_SUM_ET_THR(t) / 4] = EUL_RST_SUM_ET_THR;
+    regs[EUL_BANK_SUM_HT_THR(t) / 4] = EUL_RST_SUM_HT_THR;
+    regs[EUL_BANK_SUM_MET2_THR(t) / 4] = EUL_RST_SUM_MET2_THR;
+    regs[EUL_BANK_SUM_MHT2_THR(t) / 4] = EUL_RST_SUM_MHT2_THR;
+  }
+  regs[EUL_BANK_TRK_WINDOW / 4] = EUL_RST_TRK_WINDOW;
+  regs[EUL_BANK_TRK_RATIO / 4] = EUL_RST_TRK_RATIO;
+  for (unsigned t = 0; t < EUL_NUM_MUO_PT_THR; ++t) regs[EUL_BANK_MUO_PT_THR(t) / 4] = EUL_RST_MUO_PT_THR;
+  regs[EUL_BANK_MUO_DUP / 4] = EUL_RST_MUO_DUP;
+  regs[EUL_BANK_MUO_ISO_THR / 4] = EUL_RST_MUO_ISO_THR;
+}
+
+bool BankCfg::masked(int ring, int col) const {
+  int row = ring / 2, p = ring % 2, q = col / 8, i = col % 8;
+  uint32_t word = cal_mask[EUL_CAL_MASK_INDEX(row, q)];
+  return ((word >> EUL_CAL_MASK_DEAD_BIT(i, p)) & 1u) || ((word >> EUL_CAL_MASK_HOT_BIT(i, p)) & 1u);
+}
+
+unsigned BankCfg::occ_thr() const { return reg(EUL_BANK_CAL_OCC_THR) & EUL_CAL_OCC_THR_MASK; }
+unsigned BankCfg::gain_em(int ring) const { return reg(EUL_BANK_CAL_GAIN(ring)) & EUL_CAL_GAIN_EM_MASK; }
+unsigned BankCfg::gain_had(int ring) const {
+  return (reg(EUL_BANK_CAL_GAIN(ring)) & EUL_CAL_GAIN_HAD_MASK) >> EUL_CAL_GAIN_HAD_SHIFT;
+}
+unsigned BankCfg::pu_em(int ring, int bin) const {
+  return cal_pu[EUL_CAL_PU_INDEX(ring, bin)] & EUL_CAL_PU_EM_MASK;
+}
+unsigned BankCfg::pu_had(int ring, int bin) const {
+  return (cal_pu[EUL_CAL_PU_INDEX(ring, bin)] & EUL_CAL_PU_HAD_MASK) >> EUL_CAL_PU_HAD_SHIFT;
+}
+unsigned BankCfg::seed_thr() const { return reg(EUL_BANK_EGC_SEED_THR) & EUL_EGC_SEED_THR_MASK; }
+unsigned BankCfg::had_frac() const { return reg(EUL_BANK_EGC_CUTS) & EUL_EGC_CUTS_HAD_FRAC_MASK; }
+unsigned BankCfg::iso_frac() const {
+  return (reg(EUL_BANK_EGC_CUTS) & EUL_EGC_CUTS_ISO_FRAC_MASK) >> EUL_EGC_CUTS_ISO_FRAC_SHIFT;
+}
+unsigned BankCfg::jet_thr() const { return reg(EUL_BANK_JET_THR) & EUL_JET_THR_MASK; }
+unsigned BankCfg::density(int bin) const {
+  return (reg(EUL_BANK_JET_PU_DENSITY(bin / 4)) >> EUL_JET_PU_DENSITY_BIN_SHIFT(bin % 4)) & 0xFFu;
+}
+unsigned BankCfg::rule_window(int rule) const {
+  return reg(EUL_BANK_TCS_RULE(rule)) & EUL_TCS_RULE_WINDOW_MASK;
+}
+unsigned BankCfg::rule_count(int rule) const {
+  return (reg(EUL_BANK_TCS_RULE(rule)) & EUL_TCS_RULE_COUNT_MASK) >> EUL_TCS_RULE_COUNT_SHIFT;
+}
+
+Towers make_towers(const Event& event, const BankCfg& cfg, const std::array<bool, kCalLanes>& column_on) {
+  Towers t{};
+  int em_raw[kRings][kColumns], had_raw[kRings][kColumns];
+  for (int r = 0; r < kRings; ++r) {
+    t.occ[r] = 0;
+    for (int c = 0; c < kColumns; ++c) {
+      unsigned em_code = column_on[c] ? event.em[r][c] : 0;
+      unsigned had_code = column_on[c] ? event.had[r][c] : 0;
+      bool off = cfg.masked(r, c);
+      em_raw[r][c] = off ? 0 : static_cast<int>(std::min(decode(em_code) * cfg.gain_em(r) / 64, 1023u));
+      had_raw[r][c] = off ? 0 : static_cast<int>(std::min(decode(had_code) * cfg.gain_had(r) / 64, 1023u));
+      if (!off && std::max(em_code, had_code) > cfg.occ_thr()) ++t.occ[r];
+    }
+  }
+  for (int r = 0; r < kRings; ++r) {
+    int bin = std::min(t.occ[r] / 4, 15);
+    for (int c = 0; c < kColumns; ++c) {
+      t.e[r][c] = std::max(em_raw[r][c] - static_cast<int>(cfg.pu_em(r, bin)), 0);
+      t.h[r][c] = std::max(had_raw[r][c] - static_cast<int>(cfg.pu_had(r, bin)), 0);
+    }
+  }
+  return t;
+}
+
+namespace {
+
+int at(const int grid[kRings][kColumns], int r, int c) {
+  if (r < 0 || r >= kRings) return 0;
+  return grid[r][((c % kColumns) + kColumns) % kColumns];
+}
+
+}  // namespace
+
+std::vector<EgObject> brute_egamma(const Towers& t, const BankCfg& cfg) {
+  std::vector<EgObject> out;
+  for (int r = 0; r < kRings; ++r)
+    for (int c = 0; c < kColumns; ++c) {
+      int e = t.e[r][c];
+      if (e <= static_cast<int>(cfg.seed_thr())) continue;
+      if (!(e > at(t.e, r - 1, c - 1) && e > at(t.e, r - 1, c) && e > at(t.e, r - 1, c + 1) &&
+            e > at(t.e, r, c - 1)))
+        continue;
+      if (!(e >= at(t.e, r, c + 1) && e >= at(t.e, r + 1, c - 1) && e >= at(t.e, r + 1, c) &&
+            e >= at(t.e, r + 1, c + 1)))
+        continue;
+
+      const int corner[4][2] = {{r, c}, {r, c - 1}, {r - 1, c}, {r - 1, c - 1}};
+      int best = 0, best_sum = -1;
+      for (int q = 0; q < 4; ++q) {
+        int sum = 0;
+        for (int dr = 0; dr < 2; ++dr)
+          for (int dc = 0; dc < 2; ++dc) sum += at(t.e, corner[q][0] + dr, corner[q][1] + dc);
+        if (sum > best_sum) best_sum = sum, best = q;
+      }
+      int big_e = best_sum, big_h = 0, core = 0;
+      for (int dr = 0; dr < 2; ++dr)
+        for (int dc = 0; dc < 2; ++dc) {
+          int rr = corner[best][0] + dr, cc = corner[best][1] + dc;
+          big_h += at(t.h, rr, cc);
+          core += at(t.e, rr, cc) + at(t.h, rr, cc);
+        }
+      int ring_sum = 0;
+      for (int dr = -2; dr <= 2; ++dr)
+        for (int dc = -2; dc <= 2; ++dc) ring_sum += at(t.e, r + dr, c + dc) + at(t.h, r + dr, c + dc);
+      int iso = ring_sum - core;
+      int64_t cut_e = static_cast<int64_t>(big_e);
+      if (64 * static_cast<int64_t>(big_h) > cfg.had_frac() * cut_e) continue;
+      if (64 * static_cast<int64_t>(iso) > cfg.iso_frac() * cut_e) continue;
+      out.push_back({r, c, static_cast<unsigned>(big_e) & 0xFFF});
+    }
+  return out;
+}
+
+std::vector<JetObject> brute_jets(const Towers& t, const BankCfg& cfg) {
+  int st[10][32];
+  for (int i = 0; i < 10; ++i)
+    for (int j = 0; j < 32; ++j) {
+      int sum = 0;
+      for (int dr = 0; dr < 2; ++dr)
+        for (int dc = 0; dc < 2; ++dc) sum += t.e[2 * i + dr][2 * j + dc] + t.h[2 * i + dr][2 * j + dc];
+      st[i][j] = sum;
+    }
+  auto st_at = [&](int i, int j) { return (i < 0 || i > 9) ? 0 : st[i][((j % 32) + 32) % 32]; };
+  auto central = [&](int i, int j) {
+    return st_at(i - 1, j) + st_at(i - 1, j + 1) + st_at(i, j) + st_at(i, j + 1);
+  };
+
+  std::vector<JetObject> out;
+  for (int i = 0; i < 10; ++i)
+    for (int j = 0; j < 32; ++j) {
+      int c = central(i, j);
+      if (c <= 0) continue;
+      bool max = true;
+      const int earlier[4][2] = {{i - 1, j - 1}, {i - 1, j}, {i - 1, j + 1}, {i, j - 1}};
+      const int later[4][2] = {{i, j + 1}, {i + 1, j - 1}, {i + 1, j}, {i + 1, j + 1}};
+      for (auto& n : earlier)
+        if (n[0] >= 0 && n[0] <= 9 && !(c > central(n[0], n[1]))) max = false;
+      for (auto& n : later)
+        if (n[0] >= 0 && n[0] <= 9 && !(c >= central(n[0], n[1]))) max = false;
+      if (!max) continue;
+
+      int w = 0, rows = 0, occupancy = 0;
+      for (int a = i - 2; a <= i + 1; ++a) {
+        if (a < 0 || a > 9) continue;
+        ++rows;
+        occupancy += t.occ[2 * a] + t.occ[2 * a + 1];
+        for (int b = j - 1; b <= j + 2; ++b) w += st_at(a, b);
+      }
+      int area = 16 * rows;
+      int bin = std::min(occupancy / 32, 15);
+      int pu = area * static_cast<int>(cfg.density(bin)) / 16;
+      int et = std::min(std::max(w - pu, 0), 65535);
+      if (et >= static_cast<int>(cfg.jet_thr())) out.push_back({i, j, static_cast<unsigned>(et)});
+    }
+  return out;
+}
+
+ExactSums exact_sums(const Towers& t) {
+  ExactSums s;
+  for (int c = 0; c < kColumns; ++c) {
+    uint64_t column = 0;
+    for (int r = 0; r < kRings; ++r) column += t.e[r][c] + t.h[r][c];
+    double angle = (c + 0.5) * 2.0 * M_PI / 64.0;
+    s.ex += column * std::cos(angle);
+    s.ey += column * std::sin(angle);
+    s.et += column;
+  }
+  return s;
+}
+
+}  // namespace tb

@@ -1,0 +1,68 @@
+#pragma once
+
+#include <array>
+#include <cstdint>
+#include <vector>
+
+#include "gen.h"
+
+namespace tb {
+
+// harness copy of one configuration bank, kept from its own APB writes
+struct BankCfg {
+  uint32_t regs[0x200 / 4];
+  std::array<uint32_t, 80> cal_mask{};
+  std::array<uint32_t, 320> cal_pu{};
+  std::array<uint32_t, 256> gdl_cond{};
+  std::array<uint32_t, 256> gdl_algo{};
+
+  BankCfg();
+  uint32_t reg(uint32_t offset) const { return regs[offset / 4]; }
+  bool masked(int ring, int col) const;
+  unsigned occ_thr() const;
+  unsigned gain_em(int ring) const;
+  unsigned gain_had(int ring) const;
+  unsigned pu_em(int ring, int bin) const;
+  unsigned pu_had(int ring, int bin) const;
+  unsigned seed_thr() const;
+  unsigned had_frac() const;
+  unsigned iso_frac() const;
+  unsigned jet_thr() const;
+  unsigned density(int bin) const;
+  unsigned rule_window(int rule) const;
+  unsigned rule_count(int rule) const;
+};
+
+struct Towers {
+  int e[kRings][kColumns];
+  int h[kRings][kColumns];
+  int occ[kRings];
+};
+
+// columns whose calorimeter lane takes no part read as zero
+Towers make_towers(const Event& event, const BankCfg& cfg, const std::array<bool, kCalLanes>& column_on);
+
+struct EgObject {
+  int ring, col;
+  unsigned et;
+  bool operator==(const EgObject& o) const { return ring == o.ring && col == o.col && et == o.et; }
+};
+struct JetObject {
+  int eta, phi;
+  unsigned et;
+  bool operator==(const JetObject& o) const { return eta == o.eta && phi == o.phi && et == o.et; }
+};
+
+// every seed that passes the cuts, by exhaustive search over the grid
+std::vector<EgObject> brute_egamma(const Towers& towers, const BankCfg& cfg);
+// every local maximum at or above the jet threshold
+std::vector<JetObject> brute_jets(const Towers& towers, const BankCfg& cfg);
+
+// sums in double precision for the tolerance check
+struct ExactSums {
+  double ex = 0, ey = 0;
+  uint64_t et = 0;
+};
+ExactSums exact_sums(const Towers& towers);
+
+}  // namespace tb

@@ -1,0 +1,86 @@
+#include <cinttypes>
+#include <cstdio>
+#include <cstdlib>
+#include <cstring>
+#include <string>
+
+#include "env.h"
+
+using namespace tb;
+
+namespace {
+
+bool plusarg(int argc, char** argv, const char* name, std::string& value) {
+  size_t len = std::strlen(name);
+  for (int i = 1; i < argc; ++i)
+    if (argv[i][0] == '+' && !std::strncmp(argv[i] + 1, name, len)) {
+      const char* rest = argv[i] + 1 + len;
+      if (*rest == '=') {
+        value = rest + 1;
+        return true;
+      }
+      if (*rest == 0) {
+        value.clear();
+        return true;
+      }
+    }
+  return false;
+}
+
+}  // namespace
+
+int main(int argc, char** argv) {
+  Options opt;
+  std::string value;
+  if (plusarg(argc, argv, "list", value)) {
+    for (auto& t : tests()) std::printf("%s\n", t.name);
+    return 0;
+  }
+  if (!plusarg(argc, argv, "test", opt.test)) {
+    std::fprintf(stderr, "usage: %s +test=NAME [+seed=N] [+verbose] [+list]\n", argv[0]);
+    return 2;
+  }
+  if (plusarg(argc, argv, "seed", value)) opt.seed = std::strtoull(value.c_str(), nullptr, 0);
+  opt.verbose = plusarg(argc, argv, "verbose", value);
+
+  const TestCase* test = nullptr;
+  for (auto& t : tests())
+    if (opt.test == t.name) test = &t;
+  if (!test) {
+    std::printf("FAIL %s/%" PRIu64 ": no such test\n", opt.test.c_str(), opt.seed);
+    return 1;
+  }
+  if (!frame_self_test()) {
+    std::printf("FAIL %s/%" PRIu64 ": frame builder self test (CRC of 123456789 or field placement)\n",
+                opt.test.c_str(), opt.seed);
+    return 1;
+  }
+
+  std::string reason;
+  int errors = 0;
+  uint64_t cycles = 0, decisions = 0, records = 0, checked = 0;
+  std::string dut_kind;
+  try {
+    Env env(opt, make_dut(argc, argv));
+    dut_kind = env.dut().kind();
+    try {
+      test->fn(env);
+    } catch (const Failure& f) {
+      reason = f.what();
+    }
+    errors = env.errors();
+    cycles = env.now();
+    decisions = env.decisions.size();
+    records = env.records.size();
+    checked = env.local_max_checked;
+  } catch (const std::exception& e) {
+    reason = std::string("exception: ") + e.what();
+  }
+
+  bool pass = reason.empty() && errors == 0;
+  std::printf("%s %s/%" PRIu64 " dut=%s cycles=%" PRIu64 " decisions=%" PRIu64 " records=%" PRIu64
+              " crossings_checked=%" PRIu64 " mismatches=%d%s%s\n",
+              pass ? "PASS" : "FAIL", opt.test.c_str(), opt.seed, dut_kind.c_str(), cycles, decisions, records, checked,
+              errors, reason.empty() ? "" : " reason=", reason.c_str());
+  return pass ? 0 : 1;
+}

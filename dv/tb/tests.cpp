@@ -1,0 +1,952 @@
+#include <algorithm>
+#include <cinttypes>
+#include <cmath>
+#include <cstdio>
+#include <map>
+#include <set>
+#include <string>
+#include <vector>
+
+#include "env.h"
+#include "eul_regs.h"
+
+namespace tb {
+
+namespace {
+
+// condition and truth-table words
+
+uint64_t cond_count(unsigned object, unsigned thr, unsigned eta_min, unsigned eta_max, unsigned select,
+                    unsigned min_count) {
+  return 1ull | (static_cast<uint64_t>(object & 3) << 3) | (static_cast<uint64_t>(thr & 0xFFFF) << 5) |
+         (static_cast<uint64_t>(eta_min & 0x7F) << 21) | (static_cast<uint64_t>(eta_max & 0x7F) << 28) |
+         (static_cast<uint64_t>(select & 0xFF) << 35) | (static_cast<uint64_t>(min_count & 0xF) << 43);
+}
+
+uint64_t cond_sum(unsigned bit) { return 2ull | (static_cast<uint64_t>(bit & 31) << 3); }
+
+template <typename F>
+uint32_t truth_table(F f) {
+  uint32_t t = 0;
+  for (unsigned i = 0; i < 32; ++i)
+    if (f(i & 1, (i >> 1) & 1, (i >> 2) & 1, (i >> 3) & 1, (i >> 4) & 1)) t |= 1u << i;
+  return t;
+}
+
+const uint32_t kFirstOnly = truth_table([](bool c0, bool, bool, bool, bool v) { return c0 && !v; });
+
+enum Object { egamma = 0, jet = 1, muon = 2 };
+
+void random_skews(Env& env, int lo, int hi) {
+  for (int l = 0; l < kLanes; ++l) env.skew[l] = static_cast<int>(env.gen.uniform(lo, hi));
+}
+
+// mixed traffic: pile-up, a few showers, jets, tracks and muons
+void traffic(Env& env, Event& ev, double occupancy = 0.05) {
+  Gen& g = env.gen;
+  g.pileup(ev, occupancy, 8);
+  std::vector<std::pair<int, int>> photons;
+  int showers = static_cast<int>(g.uniform(0, 3));
+  for (int i = 0; i < showers; ++i) {
+    int r = static_cast<int>(g.uniform(0, kRings - 1)), c = static_cast<int>(g.uniform(0, kColumns - 1));
+    bool electron = g.chance(0.5);
+    g.shower(ev, r, c, g.uniform(20, 200), electron);
+    if (!electron) photons.push_back({r, c});
+  }
+  for (int i = static_cast<int>(g.uniform(0, 2)); i > 0; --i)
+    g.jet(ev, static_cast<int>(g.uniform(0, 9)), static_cast<int>(g.uniform(0, 31)), g.uniform(20, 400));
+  g.stray_tracks(ev, static_cast<int>(g.uniform(0, 12)), photons, 4, 4);
+  g.random_muons(ev, static_cast<int>(g.uniform(0, 4)));
+}
+
+void standard_thresholds(Env& env) {
+  env.write_ok(EUL_SHADOW(EUL_BANK_EGC_SEED_THR), 12);
+  env.write_ok(EUL_SHADOW(EUL_BANK_JET_THR), 20);
+  for (unsigned t = 0; t < 4; ++t) env.write_ok(EUL_SHADOW(EUL_BANK_MUO_PT_THR(t)), 20 + 100 * t);
+  for (unsigned t = 0; t < 8; ++t) {
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_ET_THR(t)), 50u << t);
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_HT_THR(t)), 30u << t);
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MET2_THR(t)), 4u << (2 * t));
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MHT2_THR(t)), 4u << (2 * t));
+  }
+}
+
+// a small menu: always (prescaled), e/gamma, two jets, muon, ET sum
+void small_menu(Env& env) {
+  env.write_cond(0, 3);
+  env.write_cond(1, cond_count(egamma, 30, 0, 19, 0x7, 1));
+  env.write_cond(2, cond_count(jet, 40, 0, 9, 0, 2));
+  env.write_cond(3, cond_count(muon, 50, 0, 79, 0x10, 1));
+  env.write_cond(4, cond_sum(3));
+  env.write_algo(0, {0, 0, 0, 0}, 127, kFirstOnly, 256 * 4);
+  env.write_algo(1, {1, 1, 1, 1}, 127, kFirstOnly, 256);
+  env.write_algo(2, {2, 2, 2, 2}, 127, kFirstOnly, 256);
+  env.write_algo(3, {3, 3, 3, 3}, 127, kFirstOnly, 256);
+  env.write_algo(4, {4, 4, 4, 4}, 1, kFirstOnly, 256);
+  env.write_mask(0x1F);
+}
+
+uint32_t half(const RecordBeats& r, int first_beat, int entry) {
+  uint64_t beat = r[first_beat + entry / 2];
+  return static_cast<uint32_t>(entry % 2 ? beat >> 32 : beat);
+}
+uint32_t eg_entry(const RecordBeats& r, int i) { return half(r, 5, i); }
+uint32_t jet_entry(const RecordBeats& r, int i) { return half(r, 11, i); }
+uint32_t muon_entry(const RecordBeats& r, int i) { return half(r, 17, i); }
+
+uint32_t lanes_all(int word) { return word < 2 ? 0xFFFFFFFFu : EUL_LANE_EN2_MASK; }
+
+void expect_reg(Env& env, uint32_t addr, uint32_t mask, uint32_t want, const std::string& what) {
+  ApbResult r = env.read(addr);
+  env.expect(!r.err, 0, what + " pslverr_o", 0, 1);
+  env.expect((r.rdata & mask) == (want & mask), 0, what, want & mask, r.rdata & mask);
+}
+
+void expect_locked(Env& env, const std::string& when) {
+  for (int w = 0; w < 3; ++w) expect_reg(env, EUL_REG_LANE_LOCK(w), ~0u, lanes_all(w), "LANE_LOCK" + std::to_string(w) + " " + when);
+}
+
+// 1. smoke
+void test_smoke(Env& env) {
+  random_skews(env, 0, 3);
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.start([&] {
+    standard_thresholds(env);
+    small_menu(env);
+  });
+  env.run_crossings(250);
+  expect_locked(env, "after traffic");
+  env.finish();
+  env.expect(env.records.size() >= 20, 0, "records out", 20, env.records.size());
+}
+
+// 2. skew_sweep
+void test_skew_sweep(Env& env) {
+  unsigned s = static_cast<unsigned>(env.opt.seed);
+  for (int l = 0; l < kLanes; ++l) {
+    if (l < kFirstTrackLane)
+      env.skew[l] = static_cast<int>((l + 5 * s) % 13);
+    else if (l < kFirstMuonLane)
+      env.skew[l] = static_cast<int>((l - kFirstTrackLane + 8 * s) % 13);
+    else
+      env.skew[l] = static_cast<int>((l - kFirstMuonLane + 4 * s + 10) % 13);
+  }
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.start([&] {
+    standard_thresholds(env);
+    small_menu(env);
+  });
+  env.run_crossings(150);
+  for (int l = 0; l < kLanes; ++l)
+    expect_reg(env, EUL_REG_LANE_STAT(l), EUL_LANE_STAT_SKEW_MASK | EUL_LANE_STAT_LOCKED | EUL_LANE_STAT_MASKED,
+               static_cast<uint32_t>(env.skew[l]) | EUL_LANE_STAT_LOCKED, "LANE_STAT " + std::to_string(l));
+  env.finish();
+}
+
+// 3. lane_errors
+struct LaneFault {
+  int lane;
+  uint64_t n;
+  FrameFault fault;
+  const char* name;
+};
+
+void test_lane_errors(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.start([&] {
+    standard_thresholds(env);
+    env.menu_accept_all();
+  });
+
+  const int kinds = 4;
+  const char* names[kinds] = {"crc", "slip", "no_start", "valid_drop"};
+  std::vector<int> lanes = {static_cast<int>(env.gen.uniform(0, 63)), static_cast<int>(env.gen.uniform(64, 71)),
+                            static_cast<int>(env.gen.uniform(72, 75))};
+  std::map<uint64_t, int> fault_lane;   // grid index to lane
+  std::map<int, uint64_t> masked_from;  // lane to first crossing index masked
+  std::map<int, uint64_t> cleared_at;   // lane to clear completion edge
+
+  env.on_crossing = [&](const eul::CrossingResult& x, const Event*) {
+    if (!x.tag.trig_en) return;
+    uint64_t n = env.grid_index(x.tag.start);
+    for (int l = 0; l < kLanes; ++l) {
+      bool want_err = fault_lane.count(n) && fault_lane[n] == l;
+      env.expect(x.lane_err[l] == want_err, x.tag.index, "lane error flag of lane " + std::to_string(l), want_err,
+                 x.lane_err[l]);
+      bool masked = false;
+      auto it = masked_from.find(l);
+      if (it != masked_from.end() && n > it->second) {
+        auto c = cleared_at.find(l);
+        masked = c == cleared_at.end() || x.tag.start + 14 < c->second + 2;
+      }
+      env.expect(x.taking_part[l] == !masked, x.tag.index, "lane " + std::to_string(l) + " taking part",
+                 !masked, x.taking_part[l]);
+    }
+  };
+
+  for (int kind = 0; kind < kinds; ++kind)
+    for (int lane : lanes) {
+      FrameFault f;
+      if (kind == 0) f.crc = true;
+      if (kind == 1) f.slip = true;
+      if (kind == 2) f.no_start = true;
+      if (kind == 3) f.valid_drop = static_cast<int>(env.gen.uniform(0, 9));
+      uint64_t n = env.grid_index(env.next_grid(env.now() + 30));
+      env.faults[{n, lane}] = f;
+      fault_lane[n] = lane;
+      masked_from[lane] = n;
+      cleared_at.erase(lane);
+      env.note(std::string("fault ") + names[kind] + " on lane " + std::to_string(lane));
+      env.run_crossings(8);
+
+      int w = EUL_LANE_WORD(lane);
+      for (int i = 0; i < 3; ++i) {
+        uint32_t want = i == w ? EUL_LANE_BIT(lane) : 0;
+        expect_reg(env, EUL_REG_LANE_MASK(i), ~0u, want, std::string("LANE_MASK after ") + names[kind]);
+        expect_reg(env, EUL_REG_LANE_ERR(i), ~0u, want, std::string("LANE_ERR after ") + names[kind]);
+      }
+      expect_locked(env, std::string("after ") + names[kind]);
+      ApbResult clear = env.write(EUL_REG_LANE_ERR(w), EUL_LANE_BIT(lane));
+      env.expect(!clear.err, 0, "LANE_ERR clear pslverr_o", 0, 1);
+      cleared_at[lane] = clear.done;
+      env.run_crossings(4);
+      for (int i = 0; i < 3; ++i) expect_reg(env, EUL_REG_LANE_MASK(i), ~0u, 0, "LANE_MASK after clear");
+      ApbResult stat = env.read(EUL_REG_LANE_STAT(lane));
+      env.expect((stat.rdata >> EUL_LANE_STAT_ERR_CNT_SHIFT) >= 1, 0, "LANE_STAT error count", 1,
+                 stat.rdata >> EUL_LANE_STAT_ERR_CNT_SHIFT);
+    }
+  env.run_crossings(10);
+  env.finish();
+}
+
+// 4. r11_track_crc
+void test_r11_track_crc(Env& env) {
+  random_skews(env, 0, 12);
+  int bad_lane = static_cast<int>(env.gen.uniform(kFirstTrackLane, kFirstMuonLane - 1));
+  uint64_t fault_n = ~0ull;
+  env.generator = [&](Event& ev, uint64_t n) {
+    env.gen.pileup(ev, 0.03, 4);
+    if (n > fault_n) {
+      env.gen.shower(ev, 0, 63, env.gen.uniform(30, 120), false);
+      env.gen.shower(ev, 0, 1 + static_cast<int>(env.gen.uniform(0, 1)) * 2, env.gen.uniform(30, 120), false);
+      if (env.gen.chance(0.5)) env.gen.shower(ev, 0, 61, env.gen.uniform(30, 120), false);
+    }
+  };
+  env.start([&] {
+    env.menu_accept_all();
+    env.write_ok(EUL_SHADOW(EUL_BANK_EGC_SEED_THR), 10);
+  });
+  fault_n = env.grid_index(env.next_grid(env.now() + 20));
+  FrameFault f;
+  f.crc = true;
+  env.faults[{fault_n, bad_lane}] = f;
+
+  int photons = 0;
+  env.on_record = [&](const RecordBeats& r, uint64_t n) {
+    if (n <= fault_n + 1) return;
+    for (int i = 0; i < 12; ++i) {
+      uint32_t e = eg_entry(r, i);
+      if (!(e >> 31)) continue;
+      unsigned ring = (e >> 24) & 0x1F, cat = (e >> 29) & 3;
+      if (ring > 1) continue;
+      ++photons;
+      env.expect(cat == 0, n, "category of a photon at ring " + std::to_string(ring) + " column " +
+                                  std::to_string((e >> 18) & 0x3F), 0, cat);
+    }
+  };
+  env.run_crossings(120);
+  expect_reg(env, EUL_REG_LANE_MASK(2), ~0u, EUL_LANE_BIT(bad_lane), "LANE_MASK2 after the CRC error");
+  env.finish();
+  env.expect(photons >= 20, 0, "photons next to the seam checked", 20, photons);
+}
+
+// 5. r4_startup_resync
+void test_r4_startup_resync(Env& env) {
+  random_skews(env, 0, 12);
+  env.skew[0] = 10, env.skew[1] = 11, env.skew[2] = 12;
+  env.skew[kFirstTrackLane] = 12, env.skew[kFirstMuonLane] = 11;
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev, 0.08); };
+  int rejects_guarded = 0;
+  env.on_crossing = [&](const eul::CrossingResult& x, const Event*) {
+    if (!x.tag.trig_en) ++rejects_guarded;
+  };
+
+  // start-up with the reset released at every phase of a crossing
+  for (int phase = 0; phase < 10; ++phase) {
+    env.run_to(env.next_grid(env.now() + 1, phase));
+    env.start([&] {
+      standard_thresholds(env);
+      env.menu_accept_all();
+    });
+    env.run_crossings(4);
+    expect_reg(env, EUL_REG_STATUS, EUL_STATUS_TRIG_EN, EUL_STATUS_TRIG_EN, "trigger-enable after start-up");
+  }
+
+  // resync at every phase, marker two orbits later
+  for (int phase = 0; phase < 10; ++phase) {
+    uint64_t at = env.next_grid(env.now() + 1, phase);
+    env.resync_pulse(at, 1 + phase % 3);
+    env.run_to(at + 1);
+    env.run_crossings(5);
+    expect_reg(env, EUL_REG_STATUS, EUL_STATUS_TRIG_EN, 0, "trigger-enable after a resync");
+    env.marker_next(0, 1);
+    env.run_crossings(8);
+    expect_locked(env, "after the resync");
+    expect_reg(env, EUL_REG_STATUS, EUL_STATUS_TRIG_EN, EUL_STATUS_TRIG_EN, "trigger-enable after the marker");
+  }
+
+  // resync at the marker's crossing and at the one before: the guard stays for that orbit
+  for (int before = 0; before < 2; ++before) {
+    uint64_t marker_at = env.next_grid(env.now() + 25, 0);
+    env.resync_pulse(marker_at - 10 * before + 3 * before, 1);
+    env.orbit_pulse(marker_at, 1);
+    env.run_to(marker_at + 1);
+    env.run_crossings(12);
+    expect_reg(env, EUL_REG_STATUS, EUL_STATUS_TRIG_EN, 0, "trigger-enable in the orbit of the resync");
+    env.marker_next(0, 1);
+    env.run_crossings(8);
+    expect_reg(env, EUL_REG_STATUS, EUL_STATUS_TRIG_EN, EUL_STATUS_TRIG_EN, "trigger-enable one orbit later");
+  }
+  env.finish();
+  env.expect(rejects_guarded > 0, 0, "crossings with trigger-enable low", 1, rejects_guarded);
+}
+
+// 6. r3_marker_phase
+void test_r3_marker_phase(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.start([&] {
+    standard_thresholds(env);
+    small_menu(env);
+  });
+  for (int phase = 0; phase < 11; ++phase) {
+    int hold = phase == 10 ? 12 : 1;
+    int p = phase == 10 ? static_cast<int>(env.gen.uniform(0, 9)) : phase;
+    env.write(EUL_REG_EVENTS, EUL_EVENTS_MASK);
+    env.marker_next(p, hold);
+    env.run_crossings(6);
+    expect_locked(env, "after a marker at phase " + std::to_string(p));
+    expect_reg(env, EUL_REG_EVENTS, EUL_EVENTS_MARKER_OFF, p ? EUL_EVENTS_MARKER_OFF : 0,
+               "MARKER_OFF after a marker at phase " + std::to_string(p));
+    for (int w = 0; w < 3; ++w) expect_reg(env, EUL_REG_LANE_MASK(w), ~0u, 0, "LANE_MASK after a marker");
+    env.run_crossings(static_cast<uint64_t>(env.gen.uniform(3, 30)));
+  }
+  env.finish();
+}
+
+// 7. false_lock
+void test_false_lock(Env& env) {
+  random_skews(env, 1, 9);
+  env.continuous = true;
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.reset(4);
+  env.write_cond(0, 3);
+  env.write_algo(0, {0, 0, 0, 0}, 127, kFirstOnly, 256);
+  env.write_mask(1);
+  env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
+
+  uint64_t marker_at = env.next_grid(env.now() + 25, 0);
+  uint64_t m = env.grid_index(marker_at);
+  for (int l = 0; l < kLanes; ++l) {
+    FrameFault f;
+    // a start bit in a word of frame m-1 that arrives after the marker
+    f.false_start = static_cast<int>(env.gen.uniform(10 - env.skew[l], 9));
+    env.faults[{m - 1, l}] = f;
+  }
+  env.orbit_pulse(marker_at, 1);
+  env.run_to(marker_at + 1);
+  env.run_crossings(6);
+  expect_locked(env, "after false starts");
+  for (int w = 0; w < 3; ++w) {
+    expect_reg(env, EUL_REG_LANE_MASK(w), ~0u, 0, "LANE_MASK after false starts");
+    expect_reg(env, EUL_REG_LANE_ERR(w), ~0u, 0, "LANE_ERR after false starts");
+  }
+  for (int l = 0; l < kLanes; ++l)
+    expect_reg(env, EUL_REG_LANE_STAT(l), EUL_LANE_STAT_SKEW_MASK, static_cast<uint32_t>(env.skew[l]),
+               "LANE_STAT skew " + std::to_string(l));
+  env.run_crossings(40);
+  env.finish();
+}
+
+// 8. cal_tables
+void test_cal_tables(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t n) {
+    if (n % 3 == 0)
+      env.gen.random_codes(ev);
+    else
+      traffic(env, ev, 0.02 + 0.3 * env.gen.uniform(0, 3));
+  };
+
+  // a table write in the first cycle after the internal reset ends
+  env.set_reset(true);
+  env.run(4);
+  env.set_reset(false);
+  env.run_to(env.reset_release() + 2);
+  uint32_t early = 0x5A00u | env.gen.uniform(0, 255);
+  ApbResult first = env.write(EUL_TBL_CAL_PU_WORD(7), early);
+  env.expect(!first.err, 0, "table write in the first cycle after reset", 0, 1);
+
+  standard_thresholds(env);
+  env.menu_accept_all();
+  env.write_ok(EUL_SHADOW(EUL_BANK_CAL_OCC_THR), env.gen.uniform(0, 12));
+  for (unsigned r = 0; r < EUL_NUM_RINGS; ++r) {
+    // gains above unity so that saturation at 1023 is reached
+    uint32_t gain = env.gen.uniform(0, 255) | (env.gen.uniform(0, 255) << 8);
+    if (r % 5 == 0) gain = 0xFFFF;
+    env.write_ok(EUL_SHADOW(EUL_BANK_CAL_GAIN(r)), gain);
+  }
+  env.write_ok(EUL_SHADOW(EUL_BANK_JET_PU_DENSITY(0)), 0x04030201u);
+  env.write_ok(EUL_SHADOW(EUL_BANK_JET_PU_DENSITY(1)), 0x08070605u);
+
+  std::vector<uint32_t> mask(EUL_TBL_CAL_MASK_WORDS), pu(EUL_TBL_CAL_PU_WORDS);
+  for (auto& w : mask) w = env.gen.chance(0.3) ? (env.gen.uniform(0, 0xFFFF) << 16 | env.gen.uniform(0, 0xFFFF)) : 0;
+  for (auto& w : pu) w = env.gen.uniform(0, 0xFFFF);
+  pu[7] = early;
+  for (unsigned w = 0; w < EUL_TBL_CAL_MASK_WORDS; ++w) env.write_ok(EUL_TBL_CAL_MASK_WORD(w), mask[w]);
+  for (unsigned w = 0; w < EUL_TBL_CAL_PU_WORDS; ++w)
+    if (w != 7) env.write_ok(EUL_TBL_CAL_PU_WORD(w), pu[w]);
+  ApbResult back = env.read(EUL_TBL_CAL_PU_WORD(7));
+  env.expect(back.rdata == early, 0, "read back of the first write after reset", early, back.rdata);
+
+  env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
+  env.marker_next(0, 1);
+  env.run_crossings(20);
+
+  // every word under traffic, in the shadow bank, which now holds a copy
+  for (unsigned w = 0; w < EUL_TBL_CAL_MASK_WORDS; ++w) {
+    ApbResult r = env.read(EUL_TBL_CAL_MASK_WORD(w));
+    env.expect(r.rdata == mask[w], 0, "CAL_MASK word " + std::to_string(w) + " after the swap copy", mask[w], r.rdata);
+  }
+  for (unsigned w = 0; w < EUL_TBL_CAL_PU_WORDS; ++w) {
+    ApbResult r = env.read(EUL_TBL_CAL_PU_WORD(w));
+    env.expect(r.rdata == pu[w], 0, "CAL_PU word " + std::to_string(w) + " after the swap copy", pu[w], r.rdata);
+  }
+  for (unsigned w = 0; w < EUL_TBL_CAL_MASK_WORDS; w += 3) env.write_ok(EUL_TBL_CAL_MASK_WORD(w), ~mask[w]);
+  for (unsigned w = 0; w < EUL_TBL_CAL_PU_WORDS; w += 3) env.write_ok(EUL_TBL_CAL_PU_WORD(w), pu[w] ^ 0x0101u);
+  env.run_crossings(60);
+  env.finish();
+  env.expect(env.apb_table_worst <= kTableBound, 0, "worst table access", kTableBound, env.apb_table_worst);
+}
+
+// 9. eg_efficiency
+void test_eg_efficiency(Env& env) {
+  const unsigned threshold = 20;
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t) {
+    env.gen.pileup(ev, 0.10, 6);
+    std::vector<std::pair<int, int>> used, photons;
+    for (int i = 0; i < 4; ++i) {
+      int r = 0, c = 0;
+      for (int tries = 0; tries < 100; ++tries) {
+        r = static_cast<int>(env.gen.uniform(0, kRings - 1));
+        c = static_cast<int>(env.gen.uniform(0, kColumns - 1));
+        bool apart = true;
+        for (auto [ur, uc] : used) {
+          int dc = std::abs(uc - c);
+          dc = std::min(dc, kColumns - dc);
+          if (std::abs(ur - r) < 6 && dc < 6) apart = false;
+        }
+        if (apart) break;
+      }
+      used.push_back({r, c});
+      bool electron = i % 2 == 0;
+      env.gen.shower(ev, r, c, 2 * threshold, electron);
+      if (!electron) photons.push_back({r, c});
+    }
+    env.gen.stray_tracks(ev, 10, used, 4, 4);
+  };
+  env.start([&] {
+    env.menu_accept_all();
+    env.write_ok(EUL_SHADOW(EUL_BANK_EGC_SEED_THR), threshold);
+    env.write_ok(EUL_SHADOW(EUL_BANK_EGC_CUTS), (32u << 8) | 16u);
+  });
+
+  int found[2] = {0, 0}, total[2] = {0, 0};
+  std::vector<std::string> misses;
+  env.on_record = [&](const RecordBeats& r, uint64_t n) {
+    const Event* ev = env.event(n);
+    if (!ev) return;
+    for (const Truth& t : ev->truth) {
+      int kind = t.kind == Truth::electron ? 1 : 0;
+      ++total[kind];
+      bool hit = false;
+      for (int i = 0; i < 12; ++i) {
+        uint32_t e = eg_entry(r, i);
+        if ((e >> 31) && static_cast<int>((e >> 24) & 0x1F) == t.eta &&
+            static_cast<int>((e >> 18) & 0x3F) == t.phi && ((e >> 29) & 3) == static_cast<unsigned>(kind))
+          hit = true;
+      }
+      if (hit)
+        ++found[kind];
+      else
+        misses.push_back(std::string(kind ? "electron" : "photon") + " crossing " + std::to_string(n) + " ring " +
+                         std::to_string(t.eta) + " column " + std::to_string(t.phi));
+    }
+  };
+  env.run_crossings(400);
+  env.finish();
+  for (auto& m : misses) std::printf("miss: %s\n", m.c_str());
+  for (int kind = 0; kind < 2; ++kind) {
+    env.expect(total[kind] >= 100, 0, std::string(kind ? "electrons" : "photons") + " seen", 100, total[kind]);
+    if (total[kind]) {
+      double eff = static_cast<double>(found[kind]) / total[kind];
+      std::printf("efficiency %s: %d of %d (%.3f)\n", kind ? "electron" : "photon", found[kind], total[kind], eff);
+      env.expect(eff >= 0.95, 0, std::string(kind ? "electron" : "photon") + " efficiency per mille", 950,
+                 static_cast<uint64_t>(eff * 1000));
+    }
+  }
+}
+
+// 10. eg_corners
+void test_eg_corners(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t n) {
+    Gen& g = env.gen;
+    g.pileup(ev, 0.03, 4);
+    int ring = static_cast<int>(g.uniform(0, kRings - 1));
+    unsigned et = g.uniform(20, 60);
+    switch (n % 5) {
+      case 0:  // equal towers across the seam
+        ev.em[ring][63] = ev.em[ring][0] = static_cast<uint8_t>(et);
+        break;
+      case 1:  // rings 0 and 19
+        g.shower(ev, 0, static_cast<int>(g.uniform(0, 63)), g.uniform(30, 150), g.chance(0.5));
+        g.shower(ev, 19, static_cast<int>(g.uniform(0, 63)), g.uniform(30, 150), g.chance(0.5));
+        break;
+      case 2: {  // seeds on both sides of a ring-pair boundary
+        int row = static_cast<int>(g.uniform(0, 8));
+        int c = static_cast<int>(g.uniform(0, 63));
+        ev.em[2 * row + 1][c] = static_cast<uint8_t>(et);
+        ev.em[2 * row + 2][(c + 2) % 64] = static_cast<uint8_t>(et);
+        ev.em[2 * row + 2][(c + 32) % 64] = static_cast<uint8_t>(et);
+        ev.em[2 * row + 1][(c + 33) % 64] = static_cast<uint8_t>(et + 1);
+        break;
+      }
+      case 3: {  // all 80 tracks in one cluster's window
+        int c = static_cast<int>(g.uniform(0, 63));
+        g.shower(ev, ring, c, 60, false);
+        for (int i = 0; i < kTracks; ++i) {
+          Track& t = ev.tracks[i];
+          t.valid = true;
+          t.quality = g.uniform(0, 7);
+          t.eta = static_cast<unsigned>(std::clamp(4 * ring + 2 + static_cast<int>(g.uniform(0, 8)) - 4, 0, 79));
+          t.phi = static_cast<unsigned>((4 * c + 2 + static_cast<int>(g.uniform(0, 8)) - 4 + 256) % 256);
+          t.pt = g.uniform(1, 150);
+        }
+        break;
+      }
+      default:  // different showers back to back
+        traffic(env, ev, 0.05);
+        break;
+    }
+  };
+  int seam_checked = 0;
+  env.on_crossing = [&](const eul::CrossingResult& x, const Event* ev) {
+    if (!ev || env.grid_index(x.tag.start) % 5 != 0 || !x.taking_part[0] || !x.taking_part[63]) return;
+    for (int r = 0; r < kRings; ++r) {
+      if (ev->em[r][63] < 20 || ev->em[r][63] != ev->em[r][0]) continue;
+      int count = 0;
+      for (auto& row : x.egc)
+        for (auto& cand : row)
+          if (cand.valid && cand.eta == r && (cand.phi == 63 || cand.phi == 0)) ++count;
+      env.expect(count == 1, x.tag.index, "candidates for equal towers across the seam, ring " + std::to_string(r), 1,
+                 count);
+      ++seam_checked;
+    }
+  };
+  env.start([&] {
+    env.menu_accept_all();
+    env.write_ok(EUL_SHADOW(EUL_BANK_EGC_SEED_THR), 10);
+    env.write_ok(EUL_SHADOW(EUL_BANK_TRK_WINDOW), (4u << 8) | 4u | (2u << 16));
+  });
+  env.run_crossings(300);
+  env.finish();
+  env.expect(seam_checked >= 30, 0, "seam cases checked", 30, seam_checked);
+}
+
+// 11. jets
+int32_t kc(int c) {
+  static const int32_t mag[16] = {65457, 64827, 63572, 61705, 59244, 56212, 52639, 48559,
+                                  44011, 39040, 33692, 28020, 22078, 15924, 9616,  3216};
+  int q = c / 16, i = c % 16;
+  switch (q) {
+    case 0: return mag[i];
+    case 1: return -mag[15 - i];
+    case 2: return -mag[i];
+    default: return mag[15 - i];
+  }
+}
+int32_t sc(int c) { return kc((c + 48) % 64); }
+int32_t jm(int m) { return static_cast<int32_t>(std::lround(32768.0 * std::cos(m * 2.0 * M_PI / 32.0))); }
+int64_t floor_div(int64_t a, int64_t b) { return a >= 0 ? a / b : -((-a + b - 1) / b); }
+int32_t sat16(int64_t v) { return static_cast<int32_t>(std::clamp<int64_t>(v, -32768, 32767)); }
+
+void test_jets(Env& env) {
+  random_skews(env, 0, 12);
+  const unsigned jet_et = 40;
+  uint32_t met2_target = 0, mht2_target = 0;
+  int met_column = 5 + static_cast<int>(env.opt.seed % 7) * 8;
+  unsigned met_et = 200 + 40 * static_cast<unsigned>(env.opt.seed % 5);
+  {
+    // single deposit of met_et in two towers of one column
+    int64_t ex = floor_div(static_cast<int64_t>(met_et) * kc(met_column), 65536);
+    int64_t ey = floor_div(static_cast<int64_t>(met_et) * sc(met_column), 65536);
+    int64_t a = sat16(floor_div(ex, 16)), b = sat16(floor_div(ey, 16));
+    met2_target = static_cast<uint32_t>(a * a + b * b);
+    // one jet of met_et at position (i, j) with j = met_column / 2 - 1
+    int j = (met_column / 2 + 31) % 32, m = (j + 1) % 32;
+    int64_t hx = floor_div(static_cast<int64_t>(met_et) * jm(m), 32768);
+    int64_t hy = floor_div(static_cast<int64_t>(met_et) * jm((m - 8 + 32) % 32), 32768);
+    int64_t c = sat16(floor_div(hx, 16)), d = sat16(floor_div(hy, 16));
+    mht2_target = static_cast<uint32_t>(c * c + d * d);
+  }
+
+  struct Want {
+    std::vector<std::pair<int, int>> jets;   // position (i, j)
+    unsigned ht = 0;
+  };
+  std::map<uint64_t, Want> wants;
+  env.generator = [&](Event& ev, uint64_t n) {
+    Gen& g = env.gen;
+    Want w;
+    int row = static_cast<int>(g.uniform(2, 7)), col = static_cast<int>(g.uniform(0, 31));
+    auto put = [&](int i, int j, unsigned et) {
+      g.jet(ev, i, (j + 32) % 32, et);
+      w.jets.push_back({i, (j + 31) % 32});
+      w.ht += et;
+    };
+    switch (n % 7) {
+      case 0: put(row, col, jet_et), put(row, col + 4, jet_et); break;
+      case 1: put(row - 2, col, jet_et), put(row + 2, col, jet_et); break;
+      case 2: put(row, 30, jet_et), put(row, 2, jet_et); break;
+      case 3:
+        g.supertower(ev, row, 4, 100);
+        g.supertower(ev, row, 5, 1);
+        g.supertower(ev, row, 8, 100);
+        w.jets = {{row, 4}, {row, 7}};
+        w.ht = 201;
+        break;
+      case 4: put(0, col, jet_et), put(9, (col + 10) % 32, jet_et); break;
+      case 5:
+        // towers of one column, rings 8 and 9, so both land in one super-tower
+        ev.had[8][met_column] = static_cast<uint8_t>(encode(met_et / 2));
+        ev.had[9][met_column] = static_cast<uint8_t>(encode(met_et - met_et / 2));
+        w.jets = {{4, (met_column / 2 + 31) % 32}};
+        w.ht = met_et;
+        break;
+      default: traffic(env, ev, 0.05); return;
+    }
+    wants[n] = w;
+  };
+  int checked = 0;
+  env.on_record = [&](const RecordBeats& r, uint64_t n) {
+    auto it = wants.find(n);
+    if (it == wants.end()) return;
+    const Want& w = it->second;
+    std::set<std::pair<int, int>> got;
+    for (int i = 0; i < 12; ++i) {
+      uint32_t e = jet_entry(r, i);
+      if (e >> 31) got.insert({static_cast<int>((e >> 25) & 0xF), static_cast<int>((e >> 20) & 0x1F)});
+    }
+    for (auto& p : w.jets)
+      env.expect(got.count(p) == 1, n, "jet at row " + std::to_string(p.first) + " column " + std::to_string(p.second) +
+                                           " (generator truth)", 1, got.count(p));
+    env.expect((r[21] >> 32) == w.ht, n, "HT against the generator", w.ht, r[21] >> 32);
+    if (n % 7 == 5) {
+      uint32_t bits = static_cast<uint32_t>(r[3] >> 32);
+      uint32_t met2 = static_cast<uint32_t>(r[23]), mht2 = static_cast<uint32_t>(r[23] >> 32);
+      env.expect(met2 == met2_target, n, "MET2 against the harness", met2_target, met2);
+      env.expect(mht2 == mht2_target, n, "MHT2 against the harness", mht2_target, mht2);
+      env.expect(((bits >> 16) & 3) == 1, n, "MET2 threshold bits at and above", 1, (bits >> 16) & 3);
+      env.expect(((bits >> 24) & 3) == 1, n, "MHT2 threshold bits at and above", 1, (bits >> 24) & 3);
+    }
+    ++checked;
+  };
+  env.start([&] {
+    env.menu_accept_all();
+    env.write_ok(EUL_SHADOW(EUL_BANK_JET_THR), 30);
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_HT_JET_THR), 30);
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MET2_THR(0)), met2_target);
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MET2_THR(1)), met2_target + 1);
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MHT2_THR(0)), mht2_target);
+    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MHT2_THR(1)), mht2_target + 1);
+  });
+  env.run_crossings(350);
+  env.finish();
+  env.expect(checked >= 40, 0, "jet records checked against the generator", 40, checked);
+}
+
+// 12. muons
+void test_muons(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t n) {
+    Gen& g = env.gen;
+    g.pileup(ev, 0.03, 4);
+    int a = static_cast<int>(n % 4), b = (a + 1) % 4;
+    unsigned eta = g.uniform(0, 79), phi = g.uniform(0, 255);
+    // a near copy on the next lane, sometimes with an equal code
+    g.muon(ev, 4 * a + static_cast<int>(g.uniform(0, 3)), eta, phi, g.uniform(0, 511), g.uniform(0, 15));
+    g.muon(ev, 4 * b + static_cast<int>(g.uniform(0, 3)), std::min(eta + g.uniform(0, 3), 79u),
+           (phi + g.uniform(0, 4) + 254) % 256, g.chance(0.5) ? ev.muons[0].pt : g.uniform(0, 511), g.uniform(0, 15));
+    // grid edges
+    const unsigned edge_eta[2] = {0, 79}, edge_phi[2] = {0, 255};
+    int slot = static_cast<int>(g.uniform(0, 15));
+    if (!ev.muons[slot].valid)
+      g.muon(ev, slot, edge_eta[g.uniform(0, 1)], edge_phi[g.uniform(0, 1)], g.uniform(0, 511), g.uniform(0, 15));
+    // a deposit next to some muon, so isolation changes crossing by crossing
+    for (int i = 0; i < kMuons; ++i)
+      if (ev.muons[i].valid && g.chance(0.5)) {
+        int row = std::min(static_cast<int>(ev.muons[i].eta / 8) + static_cast<int>(g.uniform(0, 2)) - 1, 9);
+        int col = static_cast<int>(ev.muons[i].phi / 8) + static_cast<int>(g.uniform(0, 2)) - 1;
+        g.supertower(ev, std::max(row, 0), (col + 32) % 32, g.uniform(10, 150));
+        break;
+      }
+  };
+  env.start([&] {
+    env.menu_accept_all();
+    for (unsigned t = 0; t < 4; ++t) env.write_ok(EUL_SHADOW(EUL_BANK_MUO_PT_THR(t)), 50 + 120 * t);
+    env.write_ok(EUL_SHADOW(EUL_BANK_MUO_DUP), (3u << 8) | 3u);
+    env.write_ok(EUL_SHADOW(EUL_BANK_MUO_ISO_THR), 60);
+  });
+  int dups = 0, isolated = 0, not_isolated = 0;
+  env.on_crossing = [&](const eul::CrossingResult& x, const Event*) {
+    for (auto& m : x.muons)
+      if (m.duplicate) ++dups;
+    for (auto& m : x.lists.mu)
+      if (m.valid) (m.isolated ? isolated : not_isolated)++;
+  };
+  env.run_crossings(300);
+  env.finish();
+  env.expect(dups >= 50, 0, "duplicates removed", 50, dups);
+  env.expect(isolated >= 50 && not_isolated >= 50, 0, "isolated and non-isolated muons", 50,
+             std::min(isolated, not_isolated));
+}
+
+// 13. menus
+void test_menus(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev, 0.06); };
+  const uint32_t prescales[6] = {1, 256, 384, 640, 1000, 256 * 7 + 13};
+  env.start([&] {
+    standard_thresholds(env);
+    env.write_cond(0, 3);
+    env.write_cond(1, cond_count(egamma, 25, 2, 17, 0x3, 1));
+    env.write_cond(2, cond_count(jet, 30, 1, 8, 0, 1));
+    env.write_cond(3, cond_count(muon, 20, 10, 70, 0x10 | 2, 1));
+    env.write_cond(4, cond_sum(2));
+    env.write_cond(5, cond_sum(9));
+    env.write_cond(6, cond_sum(17));
+    env.write_cond(7, cond_count(egamma, 40, 0, 19, 0x2, 1));
+    env.write_cond(8, 5);   // reserved type, false
+    // prescaled "always" algorithms 0..5
+    for (int a = 0; a < 6; ++a) env.write_algo(a, {0, 0, 0, 0}, 127, kFirstOnly, prescales[a]);
+    // truth tables with vetoes
+    env.write_algo(6, {1, 2, 3, 4}, 7, truth_table([](bool a, bool b, bool c, bool d, bool v) {
+                     return (a && b) || (c != d) ? !v : false;
+                   }), 256);
+    env.write_algo(7, {5, 6, 1, 3}, 2, truth_table([](bool a, bool b, bool c, bool, bool v) {
+                     return (a || b) && !c && !v;
+                   }), 256);
+    env.write_algo(8, {8, 8, 8, 8}, 127, 0xFFFFFFFFu & ~1u, 256);
+    env.write_algo(9, {0, 0, 0, 0}, 0, 0xFFFFFFFFu, 256);   // vetoed by its own condition, still true
+    env.write_algo(10, {0, 0, 0, 0}, 127, kFirstOnly, 0);  // P = 0 never passes
+    env.write_algo(11, {0, 0, 0, 0}, 127, kFirstOnly, 256); // masked off
+    env.write_mask(0x7FFull);
+    env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(0)), (2u << 16) | 3u);
+    env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(1)), (5u << 16) | 40u);
+  });
+  env.run_crossings(600);
+  env.finish();
+
+  uint64_t pass[12] = {};
+  uint64_t enabled = 0;
+  for (auto& d : env.decisions) {
+    for (int a = 0; a < 12; ++a) pass[a] += (d.algo >> a) & 1u;
+  }
+  enabled = pass[1];
+  for (int a = 0; a < 6; ++a) {
+    uint32_t p = std::max<uint32_t>(prescales[a], 256);
+    uint64_t want = enabled * 256 / p;
+    env.expect(pass[a] == want, 0, "prescaled count of algorithm " + std::to_string(a), want, pass[a]);
+  }
+  env.expect(pass[10] == 0, 0, "passes with P = 0", 0, pass[10]);
+  env.expect(pass[11] == 0, 0, "passes of a masked algorithm", 0, pass[11]);
+  env.expect(enabled >= 300, 0, "crossings with trigger-enable", 300, enabled);
+}
+
+// 14. daq
+void test_daq(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.start([&] { env.menu_accept_all(); });
+  env.ready = Ready::half;
+  env.run_crossings(200);
+
+  // a long stall fills the derandomizer to six
+  env.ready = Ready::stalled;
+  env.run_crossings(60);
+  expect_reg(env, EUL_REG_STATUS, EUL_STATUS_RECORDS_MASK | EUL_STATUS_DERAND_BUSY,
+             (6u << EUL_STATUS_RECORDS_SHIFT) | EUL_STATUS_DERAND_BUSY, "STATUS with the stream stalled");
+  env.expect(env.held() == 6, 0, "records held with the stream stalled", 6, env.held());
+  env.ready = Ready::random;
+  env.ready_p = 0.2;
+  env.run_crossings(100);
+
+  // the busy pin vetoes in windows
+  env.ready = Ready::always;
+  uint64_t from = env.now();
+  env.busy = [from](uint64_t e) { return ((e - from) / 37) % 3 == 1; };
+  env.run_crossings(150);
+  env.busy = nullptr;
+  for (int i = 0; i < 5; ++i) {
+    uint64_t s = env.now() + env.gen.uniform(0, 50);
+    env.stalls.push_back({s, s + env.gen.uniform(100, 600)});
+  }
+  env.ready = Ready::half;
+  env.run_crossings(250);
+  env.finish();
+}
+
+// 15. swap
+void test_swap(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.start([&] {
+    standard_thresholds(env);
+    small_menu(env);
+  });
+  expect_reg(env, EUL_REG_STATUS, EUL_STATUS_ACTIVE_BANK | EUL_STATUS_SWAP_PENDING, 1, "STATUS after the first swap");
+  env.expect(env.read(EUL_ACTIVE(EUL_BANK_GDL_MASK0)).rdata == 0x1F, 0, "active GDL_MASK0", 0x1F,
+             env.read(EUL_ACTIVE(EUL_BANK_GDL_MASK0)).rdata);
+
+  // one field changes in the copy, then the second swap
+  env.write_ok(EUL_TBL_GDL_ALGO_WORD(EUL_GDL_ALGO_INDEX(0, EUL_GDL_ALGO_PRESCALE)), 256 * 2);
+  env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
+  ApbResult blocked = env.write(EUL_SHADOW(EUL_BANK_JET_THR), 99);
+  env.expect(blocked.err, 0, "shadow write during a pending swap", 1, blocked.err);
+  ApbResult table = env.read(EUL_TBL_GDL_COND_WORD(0));
+  env.expect(table.err, 0, "table read during a pending swap", 1, table.err);
+  expect_reg(env, EUL_REG_STATUS, EUL_STATUS_SWAP_PENDING, EUL_STATUS_SWAP_PENDING, "swap pending");
+  // the marker at a chosen phase: the swap takes effect at its crossing
+  env.marker_next(static_cast<int>(env.gen.uniform(0, 9)), 1);
+  env.run_crossings(20);
+  expect_reg(env, EUL_REG_STATUS, EUL_STATUS_ACTIVE_BANK | EUL_STATUS_SWAP_PENDING, 0, "STATUS after the second swap");
+  // the first swap's configuration is kept apart from the one field
+  expect_reg(env, EUL_ACTIVE(EUL_BANK_GDL_MASK0), ~0u, 0x1F, "active GDL_MASK0 after the second swap");
+  expect_reg(env, EUL_ACTIVE(EUL_BANK_JET_THR), ~0u, 20, "active JET_THR after the second swap");
+  for (unsigned t = 0; t < 4; ++t)
+    expect_reg(env, EUL_ACTIVE(EUL_BANK_MUO_PT_THR(t)), ~0u, 20 + 100 * t, "active MUO_PT_THR");
+  expect_reg(env, EUL_TBL_GDL_ALGO_WORD(EUL_GDL_ALGO_INDEX(0, EUL_GDL_ALGO_PRESCALE)), ~0u, 512,
+             "prescale in the shadow copy");
+  expect_reg(env, EUL_TBL_GDL_COND_WORD(EUL_GDL_COND_LO(1)), ~0u,
+             static_cast<uint32_t>(cond_count(egamma, 30, 0, 19, 0x7, 1)), "condition 1 in the shadow copy");
+  env.run_crossings(100);
+
+  // a further SWAP write while pending is ignored
+  env.write_ok(EUL_SHADOW(EUL_BANK_JET_THR), 25);
+  env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
+  env.write(EUL_REG_CTRL, EUL_CTRL_SWAP);
+  env.marker_next(0, 1);
+  env.run_crossings(20);
+  expect_reg(env, EUL_REG_STATUS, EUL_STATUS_ACTIVE_BANK | EUL_STATUS_SWAP_PENDING, 1, "STATUS after the third swap");
+  expect_reg(env, EUL_ACTIVE(EUL_BANK_JET_THR), ~0u, 25, "active JET_THR after the third swap");
+  env.run_crossings(60);
+  env.finish();
+}
+
+// 16. reset
+void test_reset(Env& env) {
+  random_skews(env, 0, 12);
+  env.continuous = true;
+
+  // reset values, PSLVERR for unmapped and read-only addresses
+  env.reset(4);
+  struct Reg {
+    uint32_t addr, value;
+  };
+  const Reg globals[] = {{EUL_REG_ID, EUL_RST_ID},           {EUL_REG_CTRL, 0},
+                         {EUL_REG_EVENTS, EUL_RST_EVENTS},   {EUL_REG_XING, EUL_RST_XING},
+                         {EUL_REG_ORBIT, EUL_RST_ORBIT},     {EUL_REG_EVENT_CNT, EUL_RST_EVENT_CNT},
+                         {EUL_REG_DEAD_CNT, EUL_RST_DEAD_CNT}, {EUL_REG_LANE_EN0, EUL_RST_LANE_EN0},
+                         {EUL_REG_LANE_EN1, EUL_RST_LANE_EN1}, {EUL_REG_LANE_EN2, EUL_RST_LANE_EN2},
+                         {EUL_REG_LANE_LOCK0, 0},            {EUL_REG_LANE_ERR0, 0},
+                         {EUL_REG_LANE_MASK2, 0},            {EUL_REG_LANE_STAT(75), 0}};
+  for (auto& g : globals) expect_reg(env, g.addr, ~0u, g.value, "reset value of " + std::to_string(g.addr));
+  BankCfg defaults;
+  for (uint32_t off = 0; off < 0x200; off += 4) {
+    uint32_t want = defaults.regs[off / 4];
+    for (uint32_t base : {EUL_SHADOW_BASE, EUL_ACTIVE_BASE}) {
+      ApbResult r = env.read(base + off);
+      if (!r.err) env.expect(r.rdata == want, 0, "bank reset value at " + std::to_string(base + off), want, r.rdata);
+    }
+  }
+  const uint32_t unmapped[] = {0x005C, 0x0060, 0x0200, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
+                               0x4140, 0x5200, 0x6400, 0x7400, 0x8000, 0xFFFC};
+  for (uint32_t a : unmapped) {
+    env.expect(env.read(a).err, 0, "PSLVERR reading unmapped " + std::to_string(a), 1, 0);
+    env.expect(env.write(a, 0x1234).err, 0, "PSLVERR writing unmapped " + std::to_string(a), 1, 0);
+  }
+  const uint32_t read_only[] = {EUL_REG_ID, EUL_REG_STATUS, EUL_REG_XING, EUL_REG_ORBIT, EUL_REG_EVENT_CNT,
+                                EUL_REG_DEAD_CNT, EUL_REG_LANE_LOCK1, EUL_REG_LANE_MASK0, EUL_REG_LANE_STAT(3),
+                                EUL_ACTIVE(EUL_BANK_JET_THR), EUL_ACTIVE(EUL_BANK_CAL_GAIN(4))};
+  for (uint32_t a : read_only) env.expect(env.write(a, 0).err, 0, "PSLVERR writing read-only " + std::to_string(a), 1, 0);
+  env.expect(env.write(EUL_TBL_GDL_COND_WORD(3), 1, 0x3).err, 0, "PSLVERR on a table write with partial strobes", 1,
+             0);
+
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.menu_accept_all();
+  env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
+  env.marker_next(0, 1);
+  env.run_crossings(40);
+
+  // reset in mid-traffic, then an access, a stream cycle and a lane frame at once
+  for (int round = 0; round < 3; ++round) {
+    env.ready = Ready::half;
+    env.run(env.gen.uniform(50, 400));
+    env.set_reset(true);
+    env.run(env.gen.uniform(1, 6));
+    // lane 0 starts a frame in the first cycle the block samples
+    env.set_reset(false);
+    uint64_t first = env.now() + 2;
+    env.skew[0] = static_cast<int>((first + 10 - (env.next_grid(first) - 0)) % 10);
+    env.ready = Ready::always;
+    env.run_to(first);
+    ApbResult id = env.read(EUL_REG_ID);
+    env.expect(id.setup == first, 0, "APB setup in the first cycle after reset", first, id.setup);
+    env.expect(id.rdata == EUL_ID_VALUE, 0, "ID in the first cycle after reset", EUL_ID_VALUE, id.rdata);
+    env.menu_accept_all();
+    env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
+    env.marker_next(0, 1);
+    env.run_crossings(30);
+    expect_locked(env, "after a reset in mid-traffic");
+  }
+  env.finish();
+}
+
+}  // namespace
+
+const std::vector<TestCase>& tests() {
+  static const std::vector<TestCase> list = {
+      {"smoke", test_smoke},
+      {"skew_sweep", test_skew_sweep},
+      {"lane_errors", test_lane_errors},
+      {"r11_track_crc", test_r11_track_crc},
+      {"r4_startup_resync", test_r4_startup_resync},
+      {"r3_marker_phase", test_r3_marker_phase},
+      {"false_lock", test_false_lock},
+      {"cal_tables", test_cal_tables},
+      {"eg_efficiency", test_eg_efficiency},
+      {"eg_corners", test_eg_corners},
+      {"jets", test_jets},
+      {"muons", test_muons},
+      {"menus", test_menus},
+      {"daq", test_daq},
+      {"swap", test_swap},
+      {"reset", test_reset},
+  };
+  return list;
+}
+
+}  // namespace tb
