@@ -54,6 +54,7 @@ int table_of(uint32_t addr, uint32_t& word) {
 uint32_t table_mask(int table, uint32_t word) {
   switch (table) {
     case 1: return 0xFFFF;
+    case 2: return word % 2 ? 0x7FFF : 0xFFFFFFFF;
     case 3: {
       static const uint32_t m[4] = {0x7F7F7F7F, 0x7F, 0xFFFFFFFF, 0xFFFFFF};
       return m[word % 4];
@@ -474,7 +475,7 @@ void Model::start_crossing() {
   uint16_t xn = xnum_;
   uint32_t orb = orbit_;
   bool te = tag.trig_en;
-  post(t, t + 1, [xn, orb, te](Visible& v) {
+  post(t, t + 2, [xn, orb, te](Visible& v) {
     v.xing = xn;
     v.orbit = orb;
     v.trig_en = te;
@@ -622,7 +623,7 @@ void Model::frame_check(int l) {
   s.mask_from = std::min(s.mask_from, tag->index + 1);
   s.err_cycle = t;
   uint16_t cnt = s.err_count;
-  post(t, t + 2, [l, cnt](Visible& v) {
+  post(t, t + 4, [l, cnt](Visible& v) {
     v.sticky[l] = true;
     v.masked[l] = true;
     v.err_count[l] = cnt;

@@ -609,6 +609,10 @@ int main() {
     c.expect(b.wr(0x4000, 1, 0x7).err, "table partial strobe");
     c.expect(!b.wr(0x7000 + 4 * 3, 0xFFFFFFFF).err, "table write");
     c.eq(b.rd(0x700C).rdata, 0xFFFFFFu, "prescale field");
+    b.wr(0x6004, 0xFFFFFFFF);
+    c.eq(b.rd(0x6004).rdata, 0x7FFFu, "condition bits 63:47 reserved");
+    b.wr(0x4804, 0xFFFFFFFF);
+    c.eq(b.rd(0x4804).rdata, 0xFFFFu, "pile-up word");
     c.expect(b.rd(0x4000 + 4 * 80).err, "past CAL_MASK");
     c.expect(b.rd(0x0104 + 4 * 75).err, "past LANE_STAT");
     b.run(40);
@@ -926,6 +930,118 @@ int main() {
     b.wr(0x000C, 1);
     b.run(2);
     c.eq(b.rd(0x000C).rdata & 7, 0u, "cleared");
+  });
+
+  run("reset_synchronizer", [&](Check& c) {
+    Bench b;
+    b.reset();
+    // rst_ni is high from edge a = b.t; the strobe at a + 1 is ignored and the one at a + 2 starts
+    uint64_t a = b.t;
+    b.pins.strobe = true;
+    b.edge();
+    b.edge();
+    c.expect(!b.m.started(), "strobe ignored during the synchronizer");
+    b.edge();
+    b.pins.strobe = false;
+    c.expect(b.m.started() && b.m.crossing(0) && b.m.crossing(0)->tag.start == a + 2, "first crossing at a + 2");
+    b.run(12);
+    // the strobe stayed low at a + 12
+    c.eq(b.rd(0x000C).rdata & 4, 4u, "STROBE_ERR for a missing strobe");
+    b.pins.rst_n = false;
+    b.edge();
+    c.expect(b.m.in_reset() && !b.m.started(), "reset at once");
+  });
+
+  run("prescale_through_decisions", [&](Check& c) {
+    Bench b;
+    b.drain_cycles = 1;
+    b.reset();
+    b.run(40);
+    program(b, 9, 640);
+    b.wr(0x0004, 1);
+    b.start();
+    b.markers.insert(1);
+    b.run_to(b.t0 + 10 * 120);
+    uint64_t n = 0, passed = 0;
+    bool ok = true;
+    for (auto& d : b.m.decisions) {
+      if (!d.trig_en) continue;
+      ++n;
+      passed += (d.algo_post >> 9) & 1;
+      if (((d.algo_pre >> 9) & 1) != 1) ok = false;
+      if (passed != n * 256 / 640) ok = false;
+    }
+    c.expect(n > 50, "enabled crossings");
+    c.expect(ok, "floor(N * 256 / 640) after every crossing");
+    // PS_CLEAR restarts the accumulator
+    b.wr(0x0004, 2);
+    b.run(2);
+    uint64_t first = b.m.decisions.size();
+    b.run(10 * 12);
+    int p = 0;
+    for (size_t i = first; i < b.m.decisions.size() && i < first + 5; ++i) p += (b.m.decisions[i].algo_post >> 9) & 1;
+    c.expect(p >= 1, "passes after PS_CLEAR");
+  });
+
+  run("counters_and_clear", [&](Check& c) {
+    Bench b;
+    b.drain_cycles = 1;
+    bring_up(b, 1, true);
+    b.run_to(b.t0 + 10 * 40);
+    uint64_t acc = 0;
+    for (auto& d : b.m.decisions) acc += d.accept;
+    auto r = b.rd(0x0018);
+    c.expect(acc > 20, "accepts");
+    c.expect((r.rdata & r.mask) == (uint32_t(acc) & r.mask) || (r.rdata & r.mask) == (uint32_t(acc - 1) & r.mask),
+             "EVENT_CNT");
+    b.wr(0x0004, 4);
+    b.run(3);
+    // an accept in flight may land either side of the clear
+    auto z = b.rd(0x0018);
+    c.expect((z.rdata & z.mask) <= 1, "EVENT_CNT cleared");
+    size_t before = b.m.records.size();
+    b.run(20);
+    c.expect(b.m.records.size() > before && (b.m.records.back().beat[0] >> 32) < 4, "event number restarts");
+  });
+
+  run("lane_enable_taking_part", [&](Check& c) {
+    Bench b;
+    b.payload = [](int l, uint64_t, int k) -> uint32_t { return (l == 3 && k == 0) ? 0x30u : 0u; };
+    bring_up(b, 1, true);
+    b.run_to(b.t0 + 10 * 20);
+    const CrossingResult* x19 = b.m.crossing(17);
+    c.expect(x19 && x19->taking_part[3], "lane 3 takes part " + std::to_string(x19 ? x19->taking_part.count() : 999) +
+                                             " locked " + std::to_string(b.m.lane(3).locked));
+    c.eq(b.m.crossing(17)->cal.towers[0][3].em, 0x30, "tower");
+    b.wr(0x0020, ~(1u << 3));
+    uint64_t wc = b.t - 1;
+    b.run(40);
+    uint64_t first = 0;
+    for (auto& x : b.m.crossings())
+      if (x.tag.start + 14 >= wc + 2 && x.tag.start + 14 < wc + 12) first = x.tag.index;
+    const CrossingResult* x = b.m.crossing(first);
+    c.expect(x && !x->taking_part[3] && x->taking_part[4], "disabled at the first word-0 read two cycles on");
+    c.expect(x && x->cal.towers[0][3].em == 0, "zero towers");
+    const CrossingResult* y = b.m.crossing(first - 1);
+    c.expect(y && y->taking_part[3], "crossing before still reads the lane");
+    c.expect(b.m.lane(3).locked, "still locked");
+  });
+
+  run("masked_towers_leave_jet_occupancy", [](Check& c) {
+    calc::CodeGrid em{}, had{};
+    calc::CalConfig cfg;
+    cfg.em_gain.fill(64);
+    cfg.had_gain.fill(64);
+    for (int col = 0; col < 64; ++col) em[1][col] = 10;  // all of ring 1 occupied
+    for (int col = 0; col < 40; ++col) cfg.hot[1][col] = true;
+    em[0][20] = 63;
+    auto r = calc::calorimeter(em, had, cfg);
+    c.eq(r.occ[1], 24, "occupancy of ring 1");
+    calc::JetConfig jc;
+    jc.density[2] = 16;  // O = 24 + 1 is bin 0, with the 40 masked towers it would be bin 2
+    auto jr = calc::jets(r.towers, r.occ, jc);
+    c.expect(jr[0][4].valid && jr[0][4].phi == 9, "jet at (0,9)");
+    c.eq(jr[0][4].et, 63, "no pile-up subtracted");
   });
 
   std::printf("%d failure(s)\n", failures);
