@@ -426,7 +426,7 @@ module eul_csr
               psel_i && penable_i && !pready_o |=> psel_i && penable_i && $stable(paddr_i)
               && $stable(pwrite_i) && $stable(pwdata_i) && $stable(pstrb_i))
   `EUL_ASSERT(ReadyOneCycle, pready_o |=> !pready_o)
-  `EUL_ASSERT(ErrorOnlyWithReady, pslverr_o && pready_o |-> prdata_o == '0)
+  `EUL_ASSERT(ErrorReadsZero, pslverr_o && pready_o |-> prdata_o == '0)
 
   // tables
   `EUL_ASSERT(CalReqHeld, cal_tbl_req_o.req && !cal_tbl_rsp_i.ack |=> $stable(cal_tbl_req_o))
