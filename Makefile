@@ -1,0 +1,84 @@
+TOP ?= eul_top
+UNIT ?= eul_daq
+FILELIST := rtl/eul.f
+WAIVERS := rtl/eul_lint.vlt
+BUILD := build
+SYN_DIR := $(BUILD)/syn
+PNR_DIR := $(BUILD)/pnr
+FLOP_LIMIT := 150000
+CLOCK_PS := 2500
+
+VERILATOR ?= verilator
+SLANG ?= slang
+YOSYS ?= yosys
+STA ?= sta
+VERIBLE_FORMAT ?= verible-verilog-format
+PYTHON ?= python3
+
+RTL_FILES := $(filter-out +%,$(shell sed -e 's,//.*,,' $(FILELIST)))
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh)
+
+# ASAP7 views, taken from the OpenROAD flow installation
+PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
+MACROS := fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+MACRO_LIBS = $(foreach m,$(MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+SS_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
+	AO_RVT_SS_nldm_211120.lib.gz INVBUF_RVT_SS_nldm_220122.lib.gz OA_RVT_SS_nldm_211120.lib.gz \
+	SIMPLE_RVT_SS_nldm_211120.lib.gz SEQ_RVT_SS_nldm_220123.lib)
+CELL_LIBS = $(addprefix $(SYN_DIR)/lib/,$(notdir $(SS_LIBS:.gz=)))
+
+.DEFAULT_GOAL := all
+.PHONY: all lint lint-verilator lint-slang lint-format elab synth pnr test
+
+all: lint elab test
+
+lint: lint-verilator lint-slang lint-format
+
+lint-verilator:
+	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
+
+lint-slang:
+	$(SLANG) --quiet -Werror -f $(FILELIST) --top $(TOP)
+
+lint-format:
+	@status=0; for f in $(FORMAT_FILES); do \
+	  $(VERIBLE_FORMAT) --verify $$f >/dev/null 2>&1 || { echo "needs formatting: $$f"; status=1; }; \
+	done; exit $$status
+
+elab:
+	@mkdir -p $(BUILD)/elab
+	TOP=$(TOP) FILELIST=$(FILELIST) ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
+
+# flop count and a timing run of the synthesized netlist, outside CI
+synth: $(SYN_DIR)/libs.done
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
+	TOP=$(TOP) FILELIST=$(FILELIST) SYN_DIR=$(SYN_DIR) CLOCK_PS=$(CLOCK_PS) \
+	  MACRO_LIBS="$(MACRO_LIBS)" DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  CELL_LIBS="$(CELL_LIBS)" \
+	  $(YOSYS) -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
+	$(PYTHON) syn/flops.py $(SYN_DIR)/stat.json $(TOP) $(FLOP_LIMIT) | tee $(SYN_DIR)/flops.txt
+	TOP=$(TOP) SYN_DIR=$(SYN_DIR) LIBS="$(CELL_LIBS) $(MACRO_LIBS)" \
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl | tee $(SYN_DIR)/timing.txt
+
+$(SYN_DIR)/libs.done:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
+	@mkdir -p $(SYN_DIR)/lib
+	for f in $(SS_LIBS); do zcat -f $$f > $(SYN_DIR)/lib/$$(basename $$f .gz) || exit 1; done
+	touch $@
+
+# one unit at a time through the OpenROAD flow, outside CI
+pnr:
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
+	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
+	  EUL_ROOT=$(CURDIR) UNIT=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT)
+
+# tests: the runner comes from dv/tb.mk, unit testbenches from dv/<unit>/<unit>.mk
+-include dv/tb.mk
+-include $(wildcard dv/*/*.mk)
+
+ifeq ($(wildcard dv/tb.mk),)
+test:
+	@echo "error: dv/tb.mk is missing, so no test runner is defined" >&2
+	@exit 1
+endif

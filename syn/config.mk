@@ -1,0 +1,38 @@
+# OpenROAD flow configuration for one unit of the block, chosen with UNIT
+UNIT ?= eul_daq
+EUL_ROOT ?= $(abspath $(dir $(lastword $(MAKEFILE_LIST)))/..)
+
+export PLATFORM = asap7
+export DESIGN_NAME = $(UNIT)
+export DESIGN_NICKNAME = $(UNIT)
+
+export VERILOG_FILES = $(addprefix $(EUL_ROOT)/,$(filter-out +%,$(shell sed -e 's,//.*,,' $(EUL_ROOT)/rtl/eul.f)))
+export VERILOG_INCLUDE_DIRS = $(EUL_ROOT)/rtl
+export VERILOG_DEFINES = -DEUL_ASAP7
+export SDC_FILE = $(EUL_ROOT)/syn/constraints.sdc
+
+export SYNTH_HDL_FRONTEND = slang
+export SYNTH_ARGS = -noabc
+export SYNTH_HIERARCHICAL = 0
+export TMPDIR = /tmp
+
+# RAM macros
+EUL_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
+	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
+export ADDITIONAL_LEFS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
+export ADDITIONAL_LIBS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
+export MACRO_PLACE_HALO = 2 2
+export GDS_ALLOW_EMPTY = fake.*
+
+# slow and fast corners
+export CORNER = WC
+export CORNERS = WC BC
+export WC_LIB_FILES = $(WC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
+
+# the platform adder map is not used
+export ADDER_MAP_FILE :=
+
+export CORE_UTILIZATION = 40
+export PLACE_DENSITY = 0.60
+export NUM_CORES := $(shell nproc)
