@@ -1,0 +1,93 @@
+# Eulachon-L1T reference model
+
+The reference model is a C++17 library (`eul_model.h`, `eul_calc.cpp`, `eul_model.cpp`) written from the
+interface specification alone. It is the expected-value source of the top-level testbench. It depends on
+nothing beyond the standard library.
+
+The model has two layers. Namespace `eul::calc` holds pure stage functions, one per rule of the
+specification, for unit testbenches and invariants. Class `eul::Model` is a cycle model of the whole block
+at its pins. It is stepped once per rising edge with the sampled inputs and produces the expected decisions
+and records, answers APB accesses, and keeps the intermediate results of the last 64 crossings.
+
+## Stage functions
+
+| Function | Result |
+| --- | --- |
+| `decode(code)` | linear ET of an 8-bit code |
+| `calorimeter(em, had, cfg)` | towers after gain, masks and pile-up, and ring occupancies |
+| `egc(grid, cfg)` | the 10 x 32 candidate rows (valid, eta, phi, ET) |
+| `egc_seed(grid, r, c, thr)` | the seed test of one tower |
+| `super_towers(grid)` | the 10 x 32 super-towers |
+| `jets(grid or st, occ, cfg)` | the 10 x 16 jet slots |
+| `jet_central`, `jet_window`, `jet_local_max`, `jet_et` | the parts of the jet rule at one position |
+| `sums(grid, jets, cfg)` | ET, Ex, Ey, HT, HTx, HTy, MET2, MHT2 and the threshold bits |
+| `muons(in, st, cfg)` | codes, duplicate removal and isolation of the 16 candidates |
+| `sort_desc(key, valid, n)` | stable descending sort of the valid entries, as indices |
+| `sort_egc`, `sort_jets`, `sort_muons` | the three sorted lists |
+| `track_category(s)` | track match categories of the sorted e/gamma list |
+| `condition(s)`, `algorithm`, `prescale` | the decision logic |
+| `crc16`, `frame_crc`, `frame_side`, `make_frame` | frame CRC, side bits and a well-formed frame |
+
+## Cycle model
+
+`step()` takes the pins sampled at one edge. With `rst_n` first high at edge a, the model samples its
+inputs from edge a + 2. A crossing's payload is read from the lane history at cycles t_n + 14 to
+t_n + 23, its stages are evaluated after the last word, and its decision is made in cycle t_n + 95, when
+`daq_busy` and the records held are sampled. The decision is appended to `decisions` with
+`cycle = t_n + 96`, and a record is appended to `records` for an accept. The records held for the busy
+veto are counted from the model's own accepts and the calls of `record_done()`.
+
+`crossing(index)` returns the stored results of a crossing: tag, lanes taking part, lane errors, payloads,
+towers, occupancies, candidates, super-towers, jets, sums, muons, tracks, sorted lists, categories,
+condition bits and algorithm bits. `on_crossing` is called after each decision. `lane(l)` gives the lock
+state of a lane, including its skew, mask, sticky flag, error count and phases marked bad.
+
+## Register reads and open values
+
+An APB read completing at edge t is answered from two views of the status registers. The early view holds
+every change from its earliest possible cycle, the late view holds it from one cycle after its latest
+possible cycle. `ApbResp.mask` has a one for every bit on which the views agree. For counters (`XING`,
+`ORBIT`, `EVENT_CNT`, `DEAD_CNT`, error counts and records held) every bit at or below the highest
+differing bit is open. The windows below are the ones the model uses where the specification gives no cycle.
+
+| Change | Earliest | Latest |
+| --- | --- | --- |
+| `XING`, `ORBIT`, `STATUS` trigger-enable | t_n | t_n + 2 |
+| `EVENT_CNT`, `DEAD_CNT` | t_n + 95 | t_n + 97 |
+| sticky error, mask and error count of a frame error | last word of the frame | 4 cycles later |
+| `STATUS` tables clearing low | first active cycle | 31 cycles later |
+| `STATUS` swap pending low | t_M + 86 | t_M + 146 |
+| lock, lock drop, lane error clear, link ready, records held | the cycle given by the specification | the same cycle |
+
+`STATUS` bit 5 (derandomizer busy) has no definition in the specification and is always open. A bank
+window read is open in the bits that differ between the two banks in the flip cycle t_M and the cycle
+after it, and a shadow read is open in the bits that the copy changes while the copy may be running.
+`ApbResp.err_open` is set for shadow writes and table accesses while the swap pending clear may happen.
+`Decision.trig_en_open` is set when trigger-enable depended on the table clear after reset, whose end is
+only bounded.
+
+## Choices where the specification is open
+
+* The edge detectors of `orbit_i` and `resync_i` read low after reset, so an input high in the first
+  active cycle is an edge.
+* A failing candidate marks its phase in the cycle after its last word, so the next word of the same
+  phase cannot start a candidate. A passing candidate is no longer in progress after its last word.
+* A candidate whose lock would fall in or after the lock drop cycle is abandoned.
+* Frame checks start with the frame after the lock frame. A frame error is taken in the cycle of its last
+  word, which decides the tie with a lane error clear at a word-0 read.
+* After a resync at crossing T, readiness observed in cycles up to t_T + 14 does not enable later
+  crossings. Without this, crossing T + 1 would be enabled by the old locks.
+* Link readiness depends on `LANE_EN` and the locks only, so a `LANE_ERR` write does not change it.
+* Reserved bits of table words read as 0, as for registers.
+* A trigger rule with count 0 and a non-zero window vetoes every crossing. Windows from 257 to 511 are
+  taken as written.
+* A lane keeps its last skew in `LANE_STAT` after a lock drop.
+* A candidate of the previous crossing is compared with C's number minus 1, as written. Setting
+  `Model::lock_uses_previous_tag` compares it with the number of crossing C-1 instead.
+
+## Self-tests
+
+`make -f dv/model/model.mk test-model` builds the library and `test_model` in `build/model/` and runs the
+self-tests. Each case prints `TEST <name> PASS` or `TEST <name> FAIL <reason>`, and the run exits non-zero
+on a failure. The expected values are worked by hand from the specification or come from an independent
+computation (the CRC reference and the cosine tables).
