@@ -45,6 +45,7 @@ module eul_csr
 );
 
   localparam int unsigned LanePadW = NumLaneWords * 32;
+  localparam int unsigned StatIndexW = $clog2(NumLanes);
   localparam int unsigned DrainCycles = L1aLatency - 1;
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
 
@@ -161,7 +162,14 @@ module eul_csr
   logic [2:0] events_q;
   logic [31:0] status_word;
   logic [31:0] lane_stat_word;
+  lane_status_t [2**StatIndexW-1:0] stat_pad;
+  lane_status_t stat_lane;
+  logic [31:0] bank_rdata;
   logic [31:0] rdata;
+
+  assign stat_pad   = (2 ** StatIndexW * $bits(lane_status_t))'(lane_status_i);
+  assign stat_lane  = stat_pad[stat_word[StatIndexW-1:0]];
+  assign bank_rdata = bank_words[is_shadow?shadow_bank : active_bank][bank_word];
 
   always_comb begin
     lane_lock_pad = '0;
@@ -173,43 +181,34 @@ module eul_csr
       lane_mask_pad[l] = lane_status_i[l].masked;
     end
 
-    status_word       = '0;
-    status_word[0]    = active_bank;
-    status_word[1]    = swap_pend;
-    status_word[2]    = !tables_ready_i;
-    status_word[3]    = tcs_status_i.trig_en;
-    status_word[4]    = lnk_ready_i;
-    status_word[5]    = derand_busy_i;
+    status_word = '0;
+    status_word[0] = active_bank;
+    status_word[1] = swap_pend;
+    status_word[2] = !tables_ready_i;
+    status_word[3] = tcs_status_i.trig_en;
+    status_word[4] = lnk_ready_i;
+    status_word[5] = derand_busy_i;
     status_word[11:8] = records_i;
 
-    lane_stat_word    = '0;
-    for (int l = 0; l < NumLanes; l++) begin
-      if (stat_word == 10'(l)) begin
-        lane_stat_word[3:0]   = lane_status_i[l].skew;
-        lane_stat_word[4]     = lane_status_i[l].locked;
-        lane_stat_word[5]     = lane_status_i[l].masked;
-        lane_stat_word[6]     = lane_status_i[l].error;
-        lane_stat_word[31:16] = lane_status_i[l].err_cnt;
-      end
-    end
+    lane_stat_word = '0;
+    lane_stat_word[3:0] = stat_lane.skew;
+    lane_stat_word[4] = stat_lane.locked;
+    lane_stat_word[5] = stat_lane.masked;
+    lane_stat_word[6] = stat_lane.error;
+    lane_stat_word[31:16] = stat_lane.err_cnt;
 
-    rdata = '0;
-    if (is_id) rdata = IdValue;
-    if (is_status) rdata = status_word;
-    if (is_events) rdata = 32'(events_q);
-    if (is_xing) rdata = 32'(tcs_status_i.xnum);
-    if (is_orbit) rdata = tcs_status_i.orbit;
-    if (is_event_cnt) rdata = tcs_status_i.event_cnt;
-    if (is_dead_cnt) rdata = tcs_status_i.dead_cnt;
+    // one-hot selects, so the read mux is a flat and-or
+    rdata = ({32{is_id}} & IdValue) | ({32{is_status}} & status_word) |
+        ({32{is_events}} & 32'(events_q)) | ({32{is_xing}} & 32'(tcs_status_i.xnum)) |
+        ({32{is_orbit}} & tcs_status_i.orbit) | ({32{is_event_cnt}} & tcs_status_i.event_cnt) |
+        ({32{is_dead_cnt}} & tcs_status_i.dead_cnt) | ({32{is_lane_stat}} & lane_stat_word) |
+        ({32{is_shadow || is_active}} & bank_rdata);
     for (int i = 0; i < NumLaneWords; i++) begin
-      if (is_lane_en[i]) rdata = lane_en_pad[32*i+:32];
-      if (is_lane_lock[i]) rdata = lane_lock_pad[32*i+:32];
-      if (is_lane_err[i]) rdata = lane_err_pad[32*i+:32];
-      if (is_lane_mask[i]) rdata = lane_mask_pad[32*i+:32];
+      rdata |= ({32{is_lane_en[i]}} & lane_en_pad[32*i+:32]) |
+          ({32{is_lane_lock[i]}} & lane_lock_pad[32*i+:32]) |
+          ({32{is_lane_err[i]}} & lane_err_pad[32*i+:32]) |
+          ({32{is_lane_mask[i]}} & lane_mask_pad[32*i+:32]);
     end
-    if (is_lane_stat) rdata = lane_stat_word;
-    if (is_shadow) rdata = bank_words[shadow_bank][bank_word];
-    if (is_active) rdata = bank_words[active_bank][bank_word];
   end
 
   // apb response
