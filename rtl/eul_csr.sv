@@ -252,11 +252,14 @@ module eul_csr
       pready_o <= 1'b0;
       if (start_access) begin
         if (is_table && !access_err) begin
-          reg_access_q <= 1'b0;
-          if (is_cal_tbl) begin
-            cal_tbl_req_o <= tbl_req;
-          end else begin
-            gdl_tbl_req_o <= tbl_req;
+          // held back until the clear after reset is over, so the clear cannot overwrite it
+          if (tables_ready_i) begin
+            reg_access_q <= 1'b0;
+            if (is_cal_tbl) begin
+              cal_tbl_req_o <= tbl_req;
+            end else begin
+              gdl_tbl_req_o <= tbl_req;
+            end
           end
         end else begin
           reg_access_q <= 1'b1;
