@@ -138,7 +138,8 @@ module eul_csr
     is_active = page == PageActive && 32'(gword) < NumBankWords && BankMapped[bank_word];
 
     is_cal_tbl = paddr_i[15:13] == CalTblBase[15:13] &&
-        ((32'(tbl_word) - CalMaskWord0 < CalMaskWords) || (32'(tbl_word) - CalPuWord0 < CalPuWords));
+        ((32'(tbl_word) - CalMaskWord0 < CalMaskWords) ||
+         (32'(tbl_word) - CalPuWord0 < CalPuWords));
     is_gdl_tbl = paddr_i[15:13] == GdlTblBase[15:13] &&
         ((32'(tbl_word) - GdlCondWord0 < GdlCondWords) ||
          (32'(tbl_word) - GdlAlgoWord0 < GdlAlgoWords));
