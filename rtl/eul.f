@@ -28,6 +28,10 @@ rtl/eul_srt.sv
 // eul_trk
 rtl/eul_trk.sv
 // eul_gdl
+rtl/eul_gdl_pkg.sv
+rtl/eul_gdl_tbl.sv
+rtl/eul_gdl_eng.sv
+rtl/eul_gdl_algo.sv
 rtl/eul_gdl.sv
 // eul_tcs
 rtl/eul_tcs_rules.sv

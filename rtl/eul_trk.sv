@@ -4,10 +4,7 @@ module eul_trk
   import eul_pkg::*;
 (
     input  logic               clk_i,
-    // verilator lint_off SYNCASYNCNET
-    // the assertions sample the reset as their disable condition
     input  logic               rst_ni,
-    // verilator lint_on SYNCASYNCNET
     // verilator lint_off UNUSEDSIGNAL
     // only the track lanes of the row are used here
     input  lnk_row_t           lnk_row_i,

@@ -1,0 +1,396 @@
+`include "eul_assert.svh"
+
+module eul_gdl
+  import eul_pkg::*;
+  import eul_gdl_pkg::*;
+(
+    input  logic               clk_i,
+    input  logic               rst_ni,
+    input  eg_cat_list_t       eg_i,
+    input  jet_list_t          jet_i,
+    input  mu_list_t           mu_i,
+    input  sums_t              sums_i,
+    input  gdl_cfg_t     [1:0] cfg_i,
+    input  tbl_req_t           tbl_req_i,
+    output tbl_rsp_t           tbl_rsp_o,
+    input  logic               copy_i,
+    output logic               copy_done_o,
+    output logic               clear_done_o,
+    input  logic               ps_clear_i,
+    output algo_res_t          algo_o,
+    output tvec_t              tvec_o
+);
+
+  // lists that arrive before the categorized e/gamma are held, newest first
+  localparam int unsigned MuHold = (TEgCat - TMuSorted - 1) / CyclesPerXing + 1;
+  localparam int unsigned JetHold = (TEgCat - TJetSorted - 1) / CyclesPerXing + 1;
+  localparam int unsigned SumHold = (TEgCat - TSums - 1) / CyclesPerXing + 1;
+
+  // cycles after the e/gamma list at which each step loads
+  localparam int unsigned StepTag = 10;
+  localparam int unsigned StepSelect = 12;
+  localparam int unsigned StepLookup = 13;
+  localparam int unsigned StepScale = 14;
+  localparam int unsigned StepPost = 15;
+  localparam int unsigned StepOut = 16;
+  localparam int unsigned AlgoLatency = TAlgo - TEgCat;
+  localparam int unsigned AlgoGroups = NumAlgos / AlgosPerRow;
+  localparam int unsigned AlgoRowLag = 2;
+  localparam int unsigned PhaseW = 4;
+
+  if (AlgoLatency != StepOut + 1) begin : g_latency_check
+    $error("decision pipeline is built for 17 cycles");
+  end
+
+  if (TVector != TEgCat + 1) begin : g_vector_check
+    $error("trigger vector is registered from the e/gamma list");
+  end
+
+  // held lists
+  mu_list_t [MuHold-1:0] mu_q;
+  jet_list_t [JetHold-1:0] jet_q;
+  sums_t [SumHold-1:0] sums_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      mu_q <= '0;
+    end else if (mu_i.valid) begin
+      mu_q[0] <= mu_i;
+      for (int k = 1; k < MuHold; k++) begin
+        mu_q[k] <= mu_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      jet_q <= '0;
+    end else if (jet_i.valid) begin
+      jet_q[0] <= jet_i;
+      for (int k = 1; k < JetHold; k++) begin
+        jet_q[k] <= jet_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      sums_q <= '0;
+    end else if (sums_i.valid) begin
+      sums_q[0] <= sums_i;
+      for (int k = 1; k < SumHold; k++) begin
+        sums_q[k] <= sums_q[k-1];
+      end
+    end
+  end
+
+  // trigger vector, held for the condition cycles
+  tvec_t tvec_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tvec_q <= '0;
+    end else begin
+      tvec_q.valid <= eg_i.valid;
+      if (eg_i.valid) begin
+        tvec_q.tag  <= eg_i.tag;
+        tvec_q.eg   <= eg_i.eg;
+        tvec_q.jet  <= jet_q[JetHold-1].jet;
+        tvec_q.mu   <= mu_q[MuHold-1].mu;
+        tvec_q.sums <= sums_q[SumHold-1];
+      end
+    end
+  end
+
+  assign tvec_o = tvec_q;
+
+  // step pulses, bit k is the list's valid k+1 cycles later
+  logic [StepOut-1:0] step_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      step_q <= '0;
+    end else begin
+      step_q <= {step_q[StepOut-2:0], eg_i.valid};
+    end
+  end
+
+  // table read phase, 0 in the cycle after the list
+  logic run_q;
+  logic [PhaseW-1:0] phase_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      run_q   <= 1'b0;
+      phase_q <= '0;
+    end else if (eg_i.valid) begin
+      run_q   <= 1'b1;
+      phase_q <= '0;
+    end else if (run_q) begin
+      run_q   <= (phase_q != PhaseW'(CyclesPerXing - 1));
+      phase_q <= phase_q + PhaseW'(1);
+    end
+  end
+
+  // table access decode
+  logic acc_algo;
+  logic [TblRowIdxW-1:0] acc_row;
+  logic [TblColW-1:0] acc_col;
+  logic [31:0] acc_mask;
+  logic [31:0] acc_wdata;
+
+  always_comb begin
+    acc_algo = tbl_req_i.addr[10];
+    if (acc_algo) begin
+      acc_row = tbl_req_i.addr[7:5];
+      acc_col = tbl_req_i.addr[4:0];
+      unique case (tbl_req_i.addr[1:0])
+        2'd0: acc_mask = AlgoMaskSel;
+        2'd1: acc_mask = AlgoMaskVeto;
+        2'd2: acc_mask = AlgoMaskTruth;
+        default: acc_mask = AlgoMaskScale;
+      endcase
+    end else begin
+      acc_row  = tbl_req_i.addr[3:1];
+      acc_col  = {tbl_req_i.addr[7:4], tbl_req_i.addr[0]};
+      acc_mask = tbl_req_i.addr[0] ? CondMaskHi : CondMaskLo;
+    end
+    acc_wdata = tbl_req_i.wdata & acc_mask;
+  end
+
+  // condition table, row t holds condition 8e+t of every engine
+  logic cond_rd_en;
+  logic cond_valid;
+  logic [TblRowIdxW-1:0] cond_row;
+  logic [TblRowW-1:0] cond_data;
+  logic cond_ack;
+  logic [31:0] cond_rdata;
+  logic cond_copy_done;
+  logic cond_clear_done;
+
+  assign cond_rd_en = run_q && (phase_q < PhaseW'(TblRows));
+
+  eul_gdl_tbl u_cond_tbl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_en_i     (cond_rd_en),
+      .rd_row_i    (phase_q[TblRowIdxW-1:0]),
+      .rd_bank_i   (tvec_q.tag.bank),
+      .rd_valid_o  (cond_valid),
+      .rd_row_o    (cond_row),
+      .rd_data_o   (cond_data),
+      .acc_req_i   (tbl_req_i.req && !acc_algo),
+      .acc_bank_i  (tbl_req_i.bank),
+      .acc_we_i    (tbl_req_i.we),
+      .acc_row_i   (acc_row),
+      .acc_col_i   (acc_col),
+      .acc_wdata_i (acc_wdata),
+      .acc_ack_o   (cond_ack),
+      .acc_rdata_o (cond_rdata),
+      .copy_i      (copy_i),
+      .copy_done_o (cond_copy_done),
+      .clear_done_o(cond_clear_done)
+  );
+
+  // algorithm table, read two cycles behind the conditions so that the
+  // next crossing's rows land only after this one has used them
+  logic algo_rd_en;
+  logic [PhaseW-1:0] algo_phase;
+  logic algo_valid;
+  logic [TblRowIdxW-1:0] algo_row;
+  logic [TblRowW-1:0] algo_data;
+  logic algo_ack;
+  logic [31:0] algo_rdata;
+  logic algo_copy_done;
+  logic algo_clear_done;
+
+  assign algo_phase = phase_q - PhaseW'(AlgoRowLag);
+  assign algo_rd_en = run_q && (phase_q >= PhaseW'(AlgoRowLag)) && (algo_phase < PhaseW'(TblRows));
+
+  eul_gdl_tbl u_algo_tbl (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_ni),
+      .rd_en_i     (algo_rd_en),
+      .rd_row_i    (algo_phase[TblRowIdxW-1:0]),
+      .rd_bank_i   (tvec_q.tag.bank),
+      .rd_valid_o  (algo_valid),
+      .rd_row_o    (algo_row),
+      .rd_data_o   (algo_data),
+      .acc_req_i   (tbl_req_i.req && acc_algo),
+      .acc_bank_i  (tbl_req_i.bank),
+      .acc_we_i    (tbl_req_i.we),
+      .acc_row_i   (acc_row),
+      .acc_col_i   (acc_col),
+      .acc_wdata_i (acc_wdata),
+      .acc_ack_o   (algo_ack),
+      .acc_rdata_o (algo_rdata),
+      .copy_i      (copy_i),
+      .copy_done_o (algo_copy_done),
+      .clear_done_o(algo_clear_done)
+  );
+
+  // the table answering drives the data, the other holds zero
+  assign tbl_rsp_o.ack   = cond_ack | algo_ack;
+  assign tbl_rsp_o.rdata = cond_rdata | algo_rdata;
+
+  // copy and clear status
+  logic cond_copied_q;
+  logic algo_copied_q;
+  logic copy_done_q;
+  logic clear_done_q;
+  logic cond_copied;
+  logic algo_copied;
+
+  assign cond_copied = cond_copied_q | cond_copy_done;
+  assign algo_copied = algo_copied_q | algo_copy_done;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cond_copied_q <= 1'b0;
+      algo_copied_q <= 1'b0;
+      copy_done_q   <= 1'b0;
+      clear_done_q  <= 1'b0;
+    end else begin
+      copy_done_q   <= cond_copied && algo_copied;
+      cond_copied_q <= cond_copied && !algo_copied;
+      algo_copied_q <= algo_copied && !cond_copied;
+      clear_done_q  <= cond_clear_done && algo_clear_done;
+    end
+  end
+
+  assign copy_done_o  = copy_done_q;
+  assign clear_done_o = clear_done_q;
+
+  // condition engines
+  logic [NumEngines-1:0][CondsPerEngine-1:0] eng_cond;
+
+  for (genvar e = 0; e < NumEngines; e++) begin : g_eng
+    eul_gdl_eng u_eng (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .word_valid_i(cond_valid),
+        .word_row_i  (cond_row),
+        .word_i      (cond_data[64*e+:64]),
+        .eg_i        (tvec_q.eg),
+        .jet_i       (tvec_q.jet),
+        .mu_i        (tvec_q.mu),
+        .sum_bits_i  (tvec_q.sums.bits),
+        .cond_o      (eng_cond[e])
+    );
+  end
+
+  // crossing of the algorithm steps, with its controls copied per group of eight
+  tag_t algo_tag_q;
+  logic [AlgoGroups-1:0] trig_en_q;
+  logic [AlgoGroups-1:0] select_q;
+  logic [AlgoGroups-1:0] lookup_q;
+  logic [AlgoGroups-1:0] scale_q;
+  logic [AlgoGroups-1:0] ps_clear_q;
+  logic [NumAlgos-1:0] mask_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      algo_tag_q <= '0;
+      trig_en_q  <= '0;
+      select_q   <= '0;
+      lookup_q   <= '0;
+      scale_q    <= '0;
+      ps_clear_q <= '0;
+      mask_q     <= '0;
+    end else begin
+      if (step_q[StepTag-1]) begin
+        algo_tag_q <= tvec_q.tag;
+        trig_en_q  <= {AlgoGroups{tvec_q.tag.trig_en}};
+      end
+      select_q   <= {AlgoGroups{step_q[StepSelect-2]}};
+      lookup_q   <= {AlgoGroups{step_q[StepLookup-2]}};
+      scale_q    <= {AlgoGroups{step_q[StepScale-2]}};
+      ps_clear_q <= {AlgoGroups{ps_clear_i}};
+      if (step_q[StepScale-1]) begin
+        mask_q <= cfg_i[algo_tag_q.bank].algo_mask;
+      end
+    end
+  end
+
+  // algorithms
+  logic [NumAlgos-1:0] algo_pre;
+  logic [NumAlgos-1:0] algo_pass;
+
+  for (genvar a = 0; a < NumAlgos; a++) begin : g_algo
+    localparam int unsigned Group = a / AlgosPerRow;
+    localparam int unsigned Slot = a % AlgosPerRow;
+
+    eul_gdl_algo u_algo (
+        .clk_i     (clk_i),
+        .rst_ni    (rst_ni),
+        .cfg_load_i(algo_valid && (algo_row == TblRowIdxW'(Group))),
+        .cfg_i     (algo_data[128*Slot+:128]),
+        .select_i  (select_q[Group]),
+        .cond_i    (eng_cond),
+        .lookup_i  (lookup_q[Group]),
+        .trig_en_i (trig_en_q[Group]),
+        .scale_i   (scale_q[Group]),
+        .ps_clear_i(ps_clear_q[Group]),
+        .pre_o     (algo_pre[a]),
+        .pass_o    (algo_pass[a])
+    );
+  end
+
+  // mask, final OR and result
+  logic [NumAlgos-1:0] pre_q;
+  logic [NumAlgos-1:0] post_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pre_q  <= '0;
+      post_q <= '0;
+    end else if (step_q[StepPost-1]) begin
+      pre_q  <= algo_pre;
+      post_q <= algo_pass & mask_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      algo_o <= '0;
+    end else begin
+      algo_o.valid <= step_q[StepOut-1];
+      if (step_q[StepOut-1]) begin
+        algo_o.tag <= algo_tag_q;
+        algo_o.final_or <= |post_q;
+        algo_o.pre <= pre_q;
+        algo_o.post <= post_q;
+      end
+    end
+  end
+
+  // input streams
+  for (genvar k = 1; k < CyclesPerXing; k++) begin : g_spacing
+    `EUL_ASSERT(EgSpacing, eg_i.valid |-> !$past(eg_i.valid, k))
+    `EUL_ASSERT(JetSpacing, jet_i.valid |-> !$past(jet_i.valid, k))
+    `EUL_ASSERT(MuSpacing, mu_i.valid |-> !$past(mu_i.valid, k))
+    `EUL_ASSERT(SumsSpacing, sums_i.valid |-> !$past(sums_i.valid, k))
+  end
+
+  // held lists belong to the crossing of the e/gamma list
+  `EUL_ASSERT(JetTag, eg_i.valid |-> jet_q[JetHold-1].valid && jet_q[JetHold-1].tag == eg_i.tag)
+  `EUL_ASSERT(MuTag, eg_i.valid |-> mu_q[MuHold-1].valid && mu_q[MuHold-1].tag == eg_i.tag)
+  `EUL_ASSERT(SumsTag, eg_i.valid |-> sums_q[SumHold-1].valid && sums_q[SumHold-1].tag == eg_i.tag)
+  `EUL_ASSERT(EgAfterSums, eg_i.valid |-> !sums_i.valid && !jet_i.valid && !mu_i.valid)
+
+  // schedule of the outputs
+  `EUL_ASSERT(VectorLatency, tvec_o.valid == $past(eg_i.valid))
+  // verilator lint_off TICKCOUNT
+  // a long $past is fine in a simulation-only check
+  `EUL_ASSERT(AlgoOnSchedule, algo_o.valid == $past(eg_i.valid, AlgoLatency))
+  `EUL_ASSERT(AlgoTag, algo_o.valid |-> algo_o.tag == $past(eg_i.tag, AlgoLatency))
+  // verilator lint_on TICKCOUNT
+
+  // table rows of a crossing are read in order, one per cycle
+  `EUL_ASSERT(CondRowsDone, cond_valid && cond_row == TblRowIdxW'(TblRows - 1) |-> step_q[TblRows])
+  `EUL_ASSERT(AlgoRowsDone,
+              algo_valid && algo_row == TblRowIdxW'(TblRows - 1) |-> step_q[TblRows+AlgoRowLag])
+  `EUL_ASSERT(TableAddr, tbl_req_i.req |-> tbl_req_i.addr[9:8] == 2'b00)
+  `EUL_ASSERT(CopyDoneOnce, copy_done_o |=> !copy_done_o)
+
+endmodule
