@@ -343,7 +343,7 @@ module eul_csr
     end
   end
 
-  // swap: wait for the marker crossing, let the old bank drain, then copy
+  // swap, copied once the old bank has drained after the marker crossing
   logic [DrainW-1:0] drain_q;
   logic cal_done_q;
   logic gdl_done_q;
