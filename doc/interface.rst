@@ -194,8 +194,11 @@ Trigger-enable is low after reset. For each crossing ``n``:
 
 * it is low if a resync is applied at ``n``;
 * otherwise it is high if it was high for crossing ``n-1``;
-* otherwise it is high if the link is ready in cycle ``t_n - 1`` (see
-  Lane lock) and every table clear after reset has finished by then.
+* otherwise it is high if no resync was applied at ``n-1``, the link is
+  ready in cycle ``t_n - 1`` (see Lane lock) and every table clear after
+  reset has finished by then. The exception for ``n-1`` is needed because
+  the locks of a resync applied at ``n-1`` are dropped only in cycle
+  ``t_(n-1) + 14``, after readiness for ``n`` is sampled.
 
 Because the link is ready only after lanes have locked on frames that follow
 an orbit marker applied after the last reset or lock drop, trigger-enable is
