@@ -15,6 +15,7 @@ namespace {
 class ModelDut : public Dut {
  public:
   void edge(const DutIn& in) override {
+    if (!in.rst_n) out_ = DutOut(), beat_ = 0;
     bool beat = out_.tvalid && in.tready;
 
     eul::Pins p;
@@ -26,6 +27,7 @@ class ModelDut : public Dut {
     p.lane_word = in.lane_word;
     p.lane_valid = in.lane_valid;
     model_.step(p);
+    if (!in.rst_n) model_.records.clear(), model_.decisions.clear();
 
     if (beat) {
       ++beat_;

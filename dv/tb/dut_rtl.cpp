@@ -1,4 +1,7 @@
+#include <cstdlib>
+#include <cstring>
 #include <memory>
+#include <string>
 #include <vector>
 
 #include "Vdut.h"
@@ -15,6 +18,10 @@ class RtlDut : public Dut {
     // random initial state unless the command line says otherwise
     std::vector<const char*> args(argv, argv + argc);
     args.push_back("+verilator+rand+reset+2");
+    for (int i = 1; i < argc; ++i)
+      if (!std::strncmp(argv[i], "+seed=", 6))
+        seed_arg_ = "+verilator+seed+" + std::to_string(2 * std::strtoull(argv[i] + 6, nullptr, 0) + 1);
+    if (!seed_arg_.empty()) args.push_back(seed_arg_.c_str());
     context_->commandArgs(static_cast<int>(args.size()), args.data());
     top_.reset(new Vdut(context_.get(), "eul_top"));
     top_->clk_i = 0;
@@ -86,6 +93,7 @@ class RtlDut : public Dut {
     top_->lane_valid_i[2] = valid[2];
   }
 
+  std::string seed_arg_;
   std::unique_ptr<VerilatedContext> context_;
   std::unique_ptr<Vdut> top_;
   DutOut out_;

@@ -64,6 +64,10 @@ void Env::set_reset(bool low) {
     released_ = false;
     started_ = false;
     flush_in_flight();
+    // the senders go quiet with the block, so no frame of a crossing from
+    // before the reset arrives after the first marker
+    if (!continuous)
+      for (auto& f : frames_) f.second.valid.fill(0);
   } else if (rst_low_) {
     rst_low_ = false;
     released_ = true;
@@ -224,6 +228,8 @@ void Env::build_frames(uint64_t n, bool live, uint16_t xnum) {
 void Env::step() {
   uint64_t e = now_;
   bool active = released_ && !rst_low_ && e >= release_ + 2;
+  // the reset is asynchronous, so outputs are already low at the first edge with rst_ni low
+  if (rst_low_) out_ = DutOut();
 
   if (active) {
     bool prev_sampled = e >= release_ + 3;
@@ -266,6 +272,12 @@ void Env::step() {
   p.lane_word = in.lane_word;
   p.lane_valid = in.lane_valid;
   model.step(p);
+  // records not yet sent and decisions not yet out are lost at a reset; the
+  // model keeps both queues, so the harness drops them here
+  if (rst_low_) {
+    model.records.clear();
+    while (!model.decisions.empty() && model.decisions.back().cycle >= e) model.decisions.pop_back();
+  }
 
   int accepted = 0, done = 0;
   if (apb_.busy && apb_.access && out_.pready) check_apb(e, in);
@@ -320,6 +332,10 @@ void Env::check_decision(uint64_t e) {
       error(0, "l1a outputs while l1a_valid_o low", 0, out_.l1a_algo | out_.l1a_xnum | out_.l1a_accept);
     if (!model.decisions.empty() && model.decisions.front().cycle == e) {
       error(model.decisions.front().crossing, "l1a_valid_o", 1, 0);
+      if (opt.verbose)
+        note("model decision for the crossing at " + std::to_string(model.decisions.front().cycle - kLatency) +
+             ", harness next at " + (in_flight_.empty() ? std::string("none") : std::to_string(in_flight_.front().t)) +
+             ", reset released at " + std::to_string(release_));
       model.decisions.pop_front();
     }
     if (!in_flight_.empty() && in_flight_.front().t + kLatency == e) {

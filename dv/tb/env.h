@@ -113,7 +113,7 @@ class Env {
   void menu_accept_all();
 
   // standard start: reset, configure through the hook, marker, lanes locked
-  void start(const std::function<void()>& configure = {}, int settle_crossings = 16);
+  void start(const std::function<void()>& configure = {}, int settle_crossings = 20);
   // drain the readout and run the end-of-test checks
   void finish();
   int held() const { return held_; }

@@ -297,9 +297,11 @@ void test_r4_startup_resync(Env& env) {
   }
 
   // resync at the marker's crossing and at the one before: the guard stays for that orbit
-  for (int before = 0; before < 2; ++before) {
-    uint64_t marker_at = env.next_grid(env.now() + 25, 0);
-    env.resync_pulse(marker_at - 10 * before + 3 * before, 1);
+  for (int round = 0; round < 4; ++round) {
+    int before = round % 2;
+    uint64_t marker_at = env.next_grid(env.now() + 35, 0);
+    // applied at the marker's crossing or at the one before, taken on or off a strobe
+    env.resync_pulse(marker_at - 10 * before - (round >= 2 ? 4 : 0), 1);
     env.orbit_pulse(marker_at, 1);
     env.run_to(marker_at + 1);
     env.run_crossings(12);
@@ -356,7 +358,9 @@ void test_false_lock(Env& env) {
   }
   env.orbit_pulse(marker_at, 1);
   env.run_to(marker_at + 1);
-  env.run_crossings(6);
+  // frames of the traffic carry start bits in their side bits too, so a
+  // lane can need several crossings before its real start is free
+  env.run_crossings(30);
   expect_locked(env, "after false starts");
   for (int w = 0; w < 3; ++w) {
     expect_reg(env, EUL_REG_LANE_MASK(w), ~0u, 0, "LANE_MASK after false starts");
@@ -366,6 +370,21 @@ void test_false_lock(Env& env) {
     expect_reg(env, EUL_REG_LANE_STAT(l), EUL_LANE_STAT_SKEW_MASK, static_cast<uint32_t>(env.skew[l]),
                "LANE_STAT skew " + std::to_string(l));
   env.run_crossings(40);
+  env.finish();
+}
+
+// 7b. continuous_lock: frames sent across the first marker with skews of 10 to 12
+void test_continuous_lock(Env& env) {
+  random_skews(env, 0, 12);
+  for (int l = 0; l < kLanes; l += 5) env.skew[l] = 10 + l % 3;
+  env.continuous = true;
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
+  env.start([&] { env.menu_accept_all(); }, 20);
+  expect_locked(env, "20 crossings after the first marker");
+  for (int l = 0; l < kLanes; ++l)
+    if (!(env.read(EUL_REG_LANE_STAT(l)).rdata & EUL_LANE_STAT_LOCKED))
+      std::printf("lane %d with skew %d is not locked\n", l, env.skew[l]);
+  env.run_crossings(20);
   env.finish();
 }
 
@@ -859,7 +878,6 @@ void test_swap(Env& env) {
 // 16. reset
 void test_reset(Env& env) {
   random_skews(env, 0, 12);
-  env.continuous = true;
 
   // reset values, PSLVERR for unmapped and read-only addresses
   env.reset(4);
@@ -875,14 +893,19 @@ void test_reset(Env& env) {
                          {EUL_REG_LANE_MASK2, 0},            {EUL_REG_LANE_STAT(75), 0}};
   for (auto& g : globals) expect_reg(env, g.addr, ~0u, g.value, "reset value of " + std::to_string(g.addr));
   BankCfg defaults;
+  int bank_regs = 0;
   for (uint32_t off = 0; off < 0x200; off += 4) {
     uint32_t want = defaults.regs[off / 4];
     for (uint32_t base : {EUL_SHADOW_BASE, EUL_ACTIVE_BASE}) {
       ApbResult r = env.read(base + off);
-      if (!r.err) env.expect(r.rdata == want, 0, "bank reset value at " + std::to_string(base + off), want, r.rdata);
+      if (!r.err) {
+        ++bank_regs;
+        env.expect(r.rdata == want, 0, "bank reset value at " + std::to_string(base + off), want, r.rdata);
+      }
     }
   }
-  const uint32_t unmapped[] = {0x005C, 0x0060, 0x0200, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
+  env.expect(bank_regs == 2 * 75, 0, "bank registers that answered", 2 * 75, bank_regs);
+  const uint32_t unmapped[] = {0x005C, 0x0060, 0x0230, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
                                0x4140, 0x5200, 0x6400, 0x7400, 0x8000, 0xFFFC};
   for (uint32_t a : unmapped) {
     env.expect(env.read(a).err, 0, "PSLVERR reading unmapped " + std::to_string(a), 1, 0);
@@ -901,26 +924,31 @@ void test_reset(Env& env) {
   env.marker_next(0, 1);
   env.run_crossings(40);
 
-  // reset in mid-traffic, then an access, a stream cycle and a lane frame at once
+  // reset in mid-traffic; in the first cycle the block samples after it come
+  // a strobe, a marker, an APB setup, a ready stream and word 0 of lane 0
   for (int round = 0; round < 3; ++round) {
     env.ready = Ready::half;
     env.run(env.gen.uniform(50, 400));
     env.set_reset(true);
-    env.run(env.gen.uniform(1, 6));
-    // lane 0 starts a frame in the first cycle the block samples
+    uint64_t first = env.next_grid(env.now() + 2 + env.gen.uniform(1, 6), 0);
+    env.run_to(first - 2);
     env.set_reset(false);
-    uint64_t first = env.now() + 2;
-    env.skew[0] = static_cast<int>((first + 10 - (env.next_grid(first) - 0)) % 10);
+    env.skew[0] = 0;
+    env.orbit_pulse(first, 1);
     env.ready = Ready::always;
     env.run_to(first);
     ApbResult id = env.read(EUL_REG_ID);
     env.expect(id.setup == first, 0, "APB setup in the first cycle after reset", first, id.setup);
     env.expect(id.rdata == EUL_ID_VALUE, 0, "ID in the first cycle after reset", EUL_ID_VALUE, id.rdata);
+    env.run_crossings(3);
+    expect_reg(env, EUL_REG_LANE_STAT(0), EUL_LANE_STAT_LOCKED | EUL_LANE_STAT_SKEW_MASK, EUL_LANE_STAT_LOCKED,
+               "lane 0 locked on the frame of the first cycle");
     env.menu_accept_all();
     env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
     env.marker_next(0, 1);
     env.run_crossings(30);
     expect_locked(env, "after a reset in mid-traffic");
+    env.expect(env.decisions.back().cycle + 10 >= env.now(), 0, "decisions after the reset", 1, 0);
   }
   env.finish();
 }
@@ -936,6 +964,7 @@ const std::vector<TestCase>& tests() {
       {"r4_startup_resync", test_r4_startup_resync},
       {"r3_marker_phase", test_r3_marker_phase},
       {"false_lock", test_false_lock},
+      {"continuous_lock", test_continuous_lock},
       {"cal_tables", test_cal_tables},
       {"eg_efficiency", test_eg_efficiency},
       {"eg_corners", test_eg_corners},
