@@ -22,8 +22,10 @@ module eul_lnk_lane
 );
 
   localparam int unsigned IdxW = 4;
-  localparam int unsigned SideBitsW = SideW * FrameWords;
-  localparam int unsigned SideHoldW = SideW * (FrameWords - 1);
+  // side bits held until the crossing number is complete, then the crc bits
+  localparam int unsigned SideHoldW = SideCrcLsb - 1;
+  localparam int unsigned XnumWord = (SideXnumLsb + XnumW - 1) / SideW;
+  localparam logic [IdxW-1:0] XnumIdx = IdxW'(XnumWord);
   localparam logic [IdxW-1:0] LastIdx = IdxW'(FrameWords - 1);
   localparam logic [3:0] SkewWrap = 4'(CyclesPerXing);
   // a lock or error that lands at or before the word-0 read of its own
@@ -109,17 +111,19 @@ module eul_lnk_lane
   logic [IdxW-1:0] idx;
   logic [15:0] crc_next;
   logic all_valid_next;
-  logic [SideBitsW-1:0] side_all, side_bits;
-  logic start_flag;
+  logic [SideW*(XnumWord+1)-1:0] side_head;
   xnum_t frame_xnum;
+  logic xnum_word;
+  logic same_q, same_d;
+  logic prev_q, prev_d;
   logic [15:0] frame_crc;
   logic crc_ok;
   xnum_t hunt_xnum, hunt_xnum_m1;
-  logic hunt_same, hunt_prev, hunt_pass;
+  logic hunt_pass;
   logic [3:0] hunt_skew;
   logic [CyclesPerXing-1:0] bad_marked;
   xnum_t expect_xnum;
-  logic expect_parity;
+  logic end_parity;
 
   // a start is taken at once and confirmed a cycle later, when the phase
   // and alignment of its cycle are known
@@ -133,42 +137,37 @@ module eul_lnk_lane
   assign crc_next = crc_update((idx == '0) ? CrcInit : crc_q, crc_data(word_q, idx));
   assign all_valid_next = ((idx == '0) || all_valid_q) && valid_q;
 
-  // side bits S[3k+j] of word k
-  assign side_all = {side_q, word_q[PayloadW+:SideW]};
-  always_comb begin
-    for (int k = 0; k < FrameWords; k++) begin
-      side_bits[SideW*k+:SideW] = side_all[SideW*(FrameWords-1-k)+:SideW];
-    end
-  end
-  assign start_flag = side_bits[SideStartBit];
-  assign frame_xnum = side_bits[SideXnumLsb+:XnumW];
-  assign frame_crc = side_bits[SideCrcLsb+:16];
+  // side bits: S[0] to S[11] in words 0 to 3, then S[14] to S[26] in the
+  // same places from word 4 on
+  assign side_head = {word_q[PayloadW+:SideW], side_q[SideW*XnumWord-1:0]};
+  assign frame_xnum = side_head[SideXnumLsb+:XnumW];
+  assign frame_crc = {word_q[PayloadW+:SideW], side_q};
   assign crc_ok = (crc_next == frame_crc);
+  assign xnum_word = active && (idx == XnumIdx);
 
-  // hunt: the frame belongs to the crossing of its first word or the one before
-  assign hunt_xnum = (start_phase_q <= 4'd1) ? time_i.xing[0].tag.xnum : time_i.xing[1].tag.xnum;
-  assign hunt_xnum_m1 = (start_phase_q <= 4'd1) ? time_i.xnum_m1[0] : time_i.xnum_m1[1];
-  assign hunt_same = (frame_xnum == hunt_xnum);
-  assign hunt_prev = (frame_xnum == hunt_xnum_m1) && (start_phase_q <= 4'(MaxSkew - CyclesPerXing));
-  assign hunt_pass = all_valid_next && crc_ok && (hunt_same || hunt_prev);
-  assign hunt_skew = hunt_same ? start_phase_q : start_phase_q + SkewWrap;
+  // hunt: the frame belongs to the crossing of its first word or the one
+  // before, seen three cycles after the first word
+  assign hunt_xnum = (start_phase_q >= 4'd7) ? time_i.xing[1].tag.xnum : time_i.xing[0].tag.xnum;
+  assign hunt_xnum_m1 = (start_phase_q >= 4'd7) ? time_i.xnum_m1[1] : time_i.xnum_m1[0];
+  assign hunt_pass = all_valid_next && crc_ok && (same_q || prev_q);
+  assign hunt_skew = same_q ? start_phase_q : start_phase_q + SkewWrap;
+
+  // locked: the crossing of the frame, seen three cycles after its first word
+  assign expect_xnum = (skew_q >= 4'd7) ? time_i.xing[1].tag.xnum : time_i.xing[0].tag.xnum;
 
   always_comb begin
     bad_marked = bad_q;
     bad_marked[start_phase_q] = 1'b1;
   end
 
-  // locked: the crossing of the frame ending now, seen from two cycles back
+  // parity of the crossing of the frame ending now
   always_comb begin
     if (skew_q <= 4'd1) begin
-      expect_xnum   = time_i.xing[0].tag.xnum;
-      expect_parity = time_i.xing[0].parity;
+      end_parity = time_i.xing[0].parity;
     end else if (skew_q <= 4'(MaxSkew - 1)) begin
-      expect_xnum   = time_i.xing[1].tag.xnum;
-      expect_parity = time_i.xing[1].parity;
+      end_parity = time_i.xing[1].parity;
     end else begin
-      expect_xnum   = time_i.xing[2].tag.xnum;
-      expect_parity = time_i.xing[2].parity;
+      end_parity = time_i.xing[2].parity;
     end
   end
 
@@ -181,6 +180,8 @@ module eul_lnk_lane
     start_phase_d = start_phase_q;
     crc_d = crc_q;
     side_d = side_q;
+    same_d = same_q;
+    prev_d = prev_q;
     all_valid_d = all_valid_q;
     bad_d = bad_q;
     skew_d = skew_q;
@@ -197,17 +198,32 @@ module eul_lnk_lane
 
     if (active) begin
       crc_d = crc_next;
-      side_d = side_all[SideHoldW-1:0];
+      if (idx < XnumIdx) begin
+        side_d[SideW*idx+:SideW] = word_q[PayloadW+:SideW];
+      end else if (idx == XnumIdx) begin
+        side_d[0] = word_q[PayloadW+SideW-1];
+      end else if (idx != LastIdx) begin
+        side_d[SideW*(32'(idx)-XnumWord)-2+:SideW] = word_q[PayloadW+:SideW];
+      end
       all_valid_d = all_valid_next;
       idx_d = last ? '0 : idx + 1'b1;
       tent_d = start;
     end
 
+    if (xnum_word) begin
+      if (locked_q) begin
+        same_d = side_head[SideStartBit] && (frame_xnum == expect_xnum);
+      end else begin
+        same_d = (frame_xnum == hunt_xnum);
+      end
+      prev_d = (frame_xnum == hunt_xnum_m1) && (start_phase_q <= 4'(MaxSkew - CyclesPerXing));
+    end
+
     if (locked_q) begin
       busy_d = 1'b1;
       if (last) begin
-        frame_err_d  = !start_flag || !all_valid_next || !crc_ok || (frame_xnum != expect_xnum);
-        err_parity_d = expect_parity;
+        frame_err_d  = !same_q || !all_valid_next || !crc_ok;
+        err_parity_d = end_parity;
       end
     end else if (last) begin
       busy_d = hunt_pass;
@@ -263,6 +279,8 @@ module eul_lnk_lane
   always_ff @(posedge clk_i) begin
     crc_q <= crc_d;
     side_q <= side_d;
+    same_q <= same_d;
+    prev_q <= prev_d;
     all_valid_q <= all_valid_d;
   end
 
