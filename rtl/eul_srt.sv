@@ -11,7 +11,9 @@ module eul_srt
     parameter int unsigned OutCycle  = 22
 ) (
     input  logic                         clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions disable on the reset as well
     input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                         in_valid_i,
     input  row_t                         in_row_i,
     input  tag_t                         in_tag_i,

@@ -9,7 +9,9 @@ module eul_srt_row
     parameter int unsigned KeyW   = 12
 ) (
     input  logic                         clk_i,
+    /* verilator lint_off SYNCASYNCNET */  // assertions disable on the reset as well
     input  logic                         rst_ni,
+    /* verilator lint_on SYNCASYNCNET */
     input  logic                         valid_i,
     input  row_t                         row_i,
     input  tag_t                         tag_i,
