@@ -12,6 +12,7 @@ rtl/eul_lnk.sv
 rtl/eul_cal_tbl.sv
 rtl/eul_cal.sv
 // eul_egc
+rtl/eul_egc_blk.sv
 rtl/eul_egc.sv
 // eul_jet
 rtl/eul_jet.sv
