@@ -27,3 +27,7 @@ $(MODEL_TEST): $(MODEL_DIR)/test_model.cpp $(MODEL_LIB) $(MODEL_HDRS)
 
 test-model: $(MODEL_TEST)
 	$(MODEL_TEST)
+
+.PHONY: mutants-model
+mutants-model:
+	$(MODEL_DIR)/mutants.sh $(MODEL_BUILD)/mutants

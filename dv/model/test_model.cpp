@@ -71,6 +71,7 @@ struct Bench {
   std::vector<uint16_t> xnum;  // sender view of each crossing number
   std::function<uint32_t(int lane, uint64_t crossing, int word)> payload = [](int, uint64_t, int) { return 0u; };
   std::function<void(int lane, uint64_t crossing, std::array<uint64_t, kRows>&)> corrupt;
+  std::function<bool(int lane, uint64_t crossing)> silent;  // lane sends nothing for that frame
   std::set<uint64_t> busy_cycles;
   bool auto_done = true;
   std::vector<std::pair<uint64_t, uint64_t>> done_at;  // cycle of the last beat per record
@@ -121,8 +122,9 @@ struct Bench {
         for (int w = 0; w < kRows; ++w) pl[w] = payload(l, n, w);
         auto f = calc::make_frame(pl, sender_xnum(n));
         if (corrupt) corrupt(l, n, f);
-        p.lane_word[l] = f[k];
-        p.lane_valid[l] = true;
+        bool quiet = silent && silent(l, n);
+        p.lane_word[l] = quiet ? 0 : f[k];
+        p.lane_valid[l] = !quiet;
       }
     }
     m.step(p);
@@ -364,6 +366,22 @@ int main() {
     auto r2 = calc::jets(g2, occ, cfg);
     c.eq(count_valid(r2), 1, "seam jets");
     c.expect(r2[5][15].valid && r2[5][15].phi == 31, "seam jet at (5,31)");
+  });
+
+  run("jets_window_rows", [](Check& c) {
+    calc::StGrid st{};
+    st[5][5] = 100;
+    st[3][5] = 10;  // row i - 2 of the window of (5,4), central to (3,4)
+    st[7][5] = 1000 - 999;  // row i + 2, outside the window of (5,4)
+    calc::Occupancy occ{};
+    calc::JetConfig cfg;
+    cfg.thr = 0;
+    auto rows = calc::jets(st, occ, cfg);
+    c.expect(rows[5][2].valid && rows[5][2].phi == 4, "jet at (5,4)");
+    c.eq(rows[5][2].et, 110, "window rows 3 to 6");
+    c.expect(rows[3][2].valid && rows[3][2].phi == 4, "jet at (3,4)");
+    c.eq(rows[3][2].et, 10, "window rows 1 to 4");
+    c.eq(calc::jet_central(st, 5, 4), 100u, "central rows 4 and 5");
   });
 
   run("jets_pileup_and_threshold", [](Check& c) {
@@ -1042,6 +1060,85 @@ int main() {
     auto jr = calc::jets(r.towers, r.occ, jc);
     c.expect(jr[0][4].valid && jr[0][4].phi == 9, "jet at (0,9)");
     c.eq(jr[0][4].et, 63, "no pile-up subtracted");
+  });
+
+  run("lock_on_previous_crossing_frame", [&](Check& c) {
+    Bench b;
+    b.skew[9] = 11;
+    // lane 9 stays quiet until crossing 20, so its first start flag is word 0 of frame 20 at phase 1 of crossing 21
+    b.silent = [](int l, uint64_t n) { return l == 9 && n < 20; };
+    bring_up(b, 1, false);
+    b.run_to(b.t0 + 10 * 21 + 1 + 11);
+    const LaneState& s = b.m.lane(9);
+    c.expect(s.locked, "locked at t + 11");
+    c.eq(s.skew, 11, "skew p + 10");
+    c.eq(s.part_from, 21u, "takes part from crossing X + 1");
+    b.run(40);
+    const CrossingResult* x = b.m.crossing(21);
+    c.expect(x && x->taking_part[9], "takes part in crossing 21");
+    const CrossingResult* y = b.m.crossing(20);
+    c.expect(y && !y->taking_part[9], "not in crossing 20");
+    c.expect(x && !x->lane_err[9], "no frame error");
+  });
+
+  run("all_phases_bad_clears_marks", [&](Check& c) {
+    Bench b;
+    // every word of lane 5 carries a start flag and no frame passes
+    b.corrupt = [](int l, uint64_t, std::array<uint64_t, kRows>& f) {
+      if (l == 5)
+        for (auto& w : f) w |= 1ull << 32;
+    };
+    bring_up(b, 1, false);
+    int peak = 0;
+    bool cleared_after_peak = false;
+    for (int i = 0; i < 300; ++i) {
+      b.edge();
+      int n = int(std::bitset<16>(b.m.lane(5).bad_phases).count());
+      if (n == 9) peak = 9;
+      if (peak == 9 && n == 0) cleared_after_peak = true;
+      c.expect(n <= 9, "ten marks never stay");
+      c.expect(!b.m.lane(5).locked && !b.m.lane(5).masked, "no lock, no mask");
+    }
+    c.expect(peak == 9 && cleared_after_peak, "marks cleared once all ten phases are bad");
+  });
+
+  run("lane_error_clear_meets_error", [&](Check& c) {
+    Bench b;
+    b.skew[7] = 5;
+    std::set<uint64_t> bad = {30, 31};
+    b.corrupt = [&bad](int l, uint64_t n, std::array<uint64_t, kRows>& f) {
+      if (l == 7 && bad.count(n)) f[0] &= ~(1ull << 32);  // missing start
+    };
+    bring_up(b, 1, false);
+    // the error of crossing 31 lands at t_31 + 14, the word-0 read of crossing 31
+    uint64_t read31 = b.t0 + 10 * 31 + 14;
+    b.run_to(read31 - 4);
+    b.wr(0x0040, 1u << 7);  // completes at read31 - 3, so the clear acts at read31
+    b.run_to(read31 + 30);
+    const CrossingResult* x = b.m.crossing(31);
+    c.expect(x && !x->taking_part[7], "crossing 31 masked by the error of crossing 30");
+    c.expect(x && x->lane_err[7], "error of crossing 31");
+    const CrossingResult* y = b.m.crossing(32);
+    c.expect(y && !y->taking_part[7], "the error wins over the clear");
+    c.expect(b.m.lane(7).sticky, "sticky stays");
+  });
+
+  run("swap_pending_status_open", [&](Check& c) {
+    Bench b;
+    bring_up(b, 2, true);
+    uint64_t tm = b.t0 + 20;
+    b.run_to(tm + 40);
+    auto s = b.rd(0x0008);
+    c.expect((s.mask >> 1 & 1) && (s.rdata >> 1 & 1), "pending before the window");
+    b.run_to(tm + 100);
+    s = b.rd(0x0008);
+    c.expect(!(s.mask >> 1 & 1), "pending open inside the window");
+    auto e = b.wr(0x1000, 5);
+    c.expect(e.err_open, "shadow write error open inside the window");
+    b.run_to(tm + 160);
+    s = b.rd(0x0008);
+    c.expect((s.mask >> 1 & 1) && !(s.rdata >> 1 & 1), "pending clear after the window");
+    c.expect(!(s.mask >> 5 & 1), "derandomizer busy is open");
   });
 
   std::printf("%d failure(s)\n", failures);

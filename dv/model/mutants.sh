@@ -1,0 +1,61 @@
+#!/bin/bash
+# Deliberate test bugs: each one is applied to a copy of the model sources under the build folder,
+# and the self-tests must fail on every copy.
+set -u
+src=$(cd "$(dirname "$0")" && pwd)
+out=${1:-build/model/mutants}
+cxx=${CXX:-g++}
+mkdir -p "$out"
+survived=0
+
+mutant() {
+  local name=$1 file=$2 from=$3 to=$4 dir=$out/$1
+  rm -rf "$dir"
+  mkdir -p "$dir"
+  cp "$src"/*.cpp "$src"/*.h "$dir"/
+  if ! python3 - "$dir/$file" "$from" "$to" <<'PY'
+import sys
+path, old, new = sys.argv[1:]
+text = open(path).read()
+if old not in text:
+    sys.exit(1)
+open(path, 'w').write(text.replace(old, new, 1))
+PY
+  then
+    echo "MUTANT $name NOT-APPLIED"
+    survived=1
+    return
+  fi
+  if ! $cxx -std=c++17 -O2 -I"$dir" "$dir"/eul_calc.cpp "$dir"/eul_model.cpp "$dir"/test_model.cpp -o "$dir"/test \
+      2>"$dir"/build.txt; then
+    echo "MUTANT $name BUILD-ERROR"
+    survived=1
+    return
+  fi
+  if "$dir"/test >"$dir"/out.txt; then
+    echo "MUTANT $name SURVIVED"
+    survived=1
+  else
+    echo "MUTANT $name KILLED $(grep -c ' FAIL ' "$dir"/out.txt)"
+  fi
+}
+
+mutant seam_tie eul_calc.cpp 'if (!(e > em_at(g, r + d[0], c + d[1]))) return false;' \
+  'if (!(e >= em_at(g, r + d[0], c + d[1]))) return false;'
+mutant prescale eul_calc.cpp 'if (acc >= factor) {' 'if (acc > factor) {'
+mutant muon_dup eul_calc.cpp 'b == wrap(a - 1, 4)' 'b == wrap(a + 1, 4)'
+mutant occ_mask eul_calc.cpp 'if (!masked && std::max' 'if (std::max'
+mutant crc_order eul_calc.cpp 'for (int b = 34; b >= 0; --b) bits.push_back((w >> b) & 1);' \
+  'for (int b = 0; b <= 34; ++b) bits.push_back((w >> b) & 1);'
+mutant jet_window eul_calc.cpp 'for (int a = i - 2; a <= i + 1; ++a)
+    for (int b = j - 1; b <= j + 2; ++b) s += st_at(st, a, b);' 'for (int a = i - 1; a <= i + 2; ++a)
+    for (int b = j - 1; b <= j + 2; ++b) s += st_at(st, a, b);'
+mutant error_wins eul_model.cpp 'if (!bits[l] || lanes_[l].err_cycle == t) continue;' 'if (!bits[l]) continue;'
+mutant guard eul_model.cpp 'bool ready_ok = ready_prev_ && !(blocked_ && t - 1 <= block_until_);' \
+  'bool ready_ok = ready_prev_;'
+mutant held eul_model.cpp 'd.veto_held = held_ >= kMaxHeld;' 'd.veto_held = held_ > kMaxHeld;'
+mutant decision_cycle eul_model.cpp 'if (x->tag.start + kLatency - 1 != cycle_) break;' \
+  'if (x->tag.start + kLatency - 2 != cycle_) break;'
+mutant bad_phase eul_model.cpp 'if (s.bad_phases == 0x3FF) s.bad_phases = 0;' ''
+mutant rule_window eul_model.cpp 'i + 1 < w' 'i < w'
+exit $survived

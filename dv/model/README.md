@@ -91,3 +91,24 @@ only bounded.
 self-tests. Each case prints `TEST <name> PASS` or `TEST <name> FAIL <reason>`, and the run exits non-zero
 on a failure. The expected values are worked by hand from the specification or come from an independent
 computation (the CRC reference and the cosine tables).
+
+## Mutants
+
+`make -f dv/model/model.mk mutants-model` applies deliberate test bugs, one at a time, to copies of the
+model sources in `build/model/mutants/` and runs the self-tests on each copy. The product sources are
+never changed. A mutant counts as killed only when a self-test fails; a build error counts as a survivor.
+
+| Mutant | Deliberate test bug |
+| --- | --- |
+| `seam_tie` | a seed may equal an earlier neighbour |
+| `prescale` | a prescaler passes only when the accumulator exceeds P |
+| `muon_dup` | equal codes remove the candidate of lane a+1 instead of a-1 |
+| `occ_mask` | masked towers count as occupied |
+| `crc_order` | frame bits are taken least significant first |
+| `jet_window` | the jet window covers rows i-1 to i+2 |
+| `error_wins` | a lane error clear beats a frame error in the same cycle |
+| `guard` | readiness before a resync's lock drop enables the next crossing |
+| `held` | the busy veto needs seven records held |
+| `decision_cycle` | the veto inputs are sampled in t_n + 94 |
+| `bad_phase` | phase marks are never cleared when all ten are bad |
+| `rule_window` | a trigger rule counts w crossings instead of w-1 |
