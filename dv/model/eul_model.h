@@ -367,7 +367,7 @@ class Model {
   bool swap_pending() const { return swap_pending_; }
   int active_bank() const { return active_bank_; }
   const Bank& bank(int b) const { return banks_[b]; }
-  int held() const { return held_; }
+  int held() const { return int(accepted_ - done_); }
   uint64_t crossings_started() const { return n_xing_; }
   bool started() const { return started_; }
   uint64_t next_start() const { return next_start_; }
@@ -381,10 +381,8 @@ class Model {
   // table clear after reset is done within this many cycles of the first active cycle
   static constexpr int kClearCycles = 31;
 
-  // A candidate of the previous crossing is accepted when X equals C's number minus 1, as written.
-  // At the alignment marker that number is 4095, not the number the previous crossing carried,
-  // so lanes with skew 10 to 12 fail their first candidate. Setting this compares X with the
-  // number in the tag of crossing C-1 instead.
+  // Off, a frame of crossing C-1 must carry C's number minus 1, which fails at the alignment marker
+  // for skews 10 to 12. On, it must carry the number in the tag of crossing C-1.
   bool lock_uses_previous_tag = false;
 
  private:
