@@ -82,6 +82,10 @@ only bounded.
 * A trigger rule with count 0 and a non-zero window vetoes every crossing. Windows from 257 to 511 are
   taken as written.
 * A lane keeps its last skew in `LANE_STAT` after a lock drop.
+* An `EVENTS` clear in the cycle in which the same flag is set leaves the flag clear.
+* A SWAP write while the swap is pending is ignored, also inside the window in which the pending clear
+  may already have happened, and a shadow write in that window is rejected (with `err_open` set).
+* The table clear after reset is taken to end 31 cycles after the first active cycle.
 * A candidate of the previous crossing is compared with C's number minus 1, as written. Setting
   `Model::lock_uses_previous_tag` compares it with the number of crossing C-1 instead.
 
