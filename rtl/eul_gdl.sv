@@ -262,10 +262,22 @@ module eul_gdl
   assign clear_done_o = clear_done_q;
 
   // condition engines
-  logic [NumEngines-1:0][CondsPerEngine-1:0] eng_cond;
+  // each engine keeps one copy of its condition bits per group of eight algorithms
+  logic [AlgoGroups-1:0][NumEngines-1:0][CondsPerEngine-1:0] eng_cond;
+  logic [NumEngines-1:0][AlgoGroups-1:0][CondsPerEngine-1:0] eng_cond_out;
+
+  always_comb begin
+    for (int g = 0; g < AlgoGroups; g++) begin
+      for (int e = 0; e < NumEngines; e++) begin
+        eng_cond[g][e] = eng_cond_out[e][g];
+      end
+    end
+  end
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_eng
-    eul_gdl_eng u_eng (
+    eul_gdl_eng #(
+        .Copies(AlgoGroups)
+    ) u_eng (
         .clk_i       (clk_i),
         .rst_ni      (rst_ni),
         .word_valid_i(cond_valid),
@@ -275,17 +287,18 @@ module eul_gdl
         .jet_i       (tvec_q.jet),
         .mu_i        (tvec_q.mu),
         .sum_bits_i  (tvec_q.sums.bits),
-        .cond_o      (eng_cond[e])
+        .cond_o      (eng_cond_out[e])
     );
   end
 
-  // crossing of the algorithm steps, with its controls copied per group of eight
+  // crossing of the algorithm steps, with its controls copied near their users
   tag_t algo_tag_q;
   logic [AlgoGroups-1:0] trig_en_q;
   logic [AlgoGroups-1:0] select_q;
   logic [AlgoGroups-1:0] lookup_q;
-  logic [AlgoGroups-1:0] scale_q;
-  logic [AlgoGroups-1:0] ps_clear_q;
+  logic [NumAlgos-1:0] scale_q;
+  logic [NumAlgos-1:0] ps_clear_q;
+  logic [NumAlgos-1:0] load_q;
   logic [NumAlgos-1:0] mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -296,6 +309,7 @@ module eul_gdl
       lookup_q   <= '0;
       scale_q    <= '0;
       ps_clear_q <= '0;
+      load_q     <= '0;
       mask_q     <= '0;
     end else begin
       if (step_q[StepTag-1]) begin
@@ -304,8 +318,11 @@ module eul_gdl
       end
       select_q   <= {AlgoGroups{step_q[StepSelect-2]}};
       lookup_q   <= {AlgoGroups{step_q[StepLookup-2]}};
-      scale_q    <= {AlgoGroups{step_q[StepScale-2]}};
-      ps_clear_q <= {AlgoGroups{ps_clear_i}};
+      scale_q    <= {NumAlgos{step_q[StepScale-2]}};
+      ps_clear_q <= {NumAlgos{ps_clear_i}};
+      for (int a = 0; a < NumAlgos; a++) begin
+        load_q[a] <= algo_rd_en && (algo_phase[TblRowIdxW-1:0] == TblRowIdxW'(a / AlgosPerRow));
+      end
       if (step_q[StepScale-1]) begin
         mask_q <= cfg_i[algo_tag_q.bank].algo_mask;
       end
@@ -323,14 +340,14 @@ module eul_gdl
     eul_gdl_algo u_algo (
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
-        .cfg_load_i(algo_valid && (algo_row == TblRowIdxW'(Group))),
+        .cfg_load_i(load_q[a]),
         .cfg_i     (algo_data[128*Slot+:128]),
         .select_i  (select_q[Group]),
-        .cond_i    (eng_cond),
+        .cond_i    (eng_cond[Group]),
         .lookup_i  (lookup_q[Group]),
         .trig_en_i (trig_en_q[Group]),
-        .scale_i   (scale_q[Group]),
-        .ps_clear_i(ps_clear_q[Group]),
+        .scale_i   (scale_q[a]),
+        .ps_clear_i(ps_clear_q[a]),
         .pre_o     (algo_pre[a]),
         .pass_o    (algo_pass[a])
     );

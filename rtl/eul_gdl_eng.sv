@@ -3,39 +3,44 @@
 module eul_gdl_eng
   import eul_pkg::*;
   import eul_gdl_pkg::*;
-(
-    input  logic                            clk_i,
-    input  logic                            rst_ni,
-    input  logic                            word_valid_i,
-    input  logic       [    TblRowIdxW-1:0] word_row_i,
-    input  cond_word_t                      word_i,
-    input  eg_obj_t    [   NumEgSorted-1:0] eg_i,
-    input  jet_t       [  NumJetSorted-1:0] jet_i,
-    input  muon_t      [   NumMuSorted-1:0] mu_i,
-    input  logic       [              31:0] sum_bits_i,
-    output logic       [CondsPerEngine-1:0] cond_o
+#(
+    parameter int unsigned Copies = 1
+) (
+    input  logic                                              clk_i,
+    input  logic                                              rst_ni,
+    input  logic                                              word_valid_i,
+    input  logic       [  TblRowIdxW-1:0]                     word_row_i,
+    input  cond_word_t                                        word_i,
+    input  eg_obj_t    [ NumEgSorted-1:0]                     eg_i,
+    input  jet_t       [NumJetSorted-1:0]                     jet_i,
+    input  muon_t      [ NumMuSorted-1:0]                     mu_i,
+    input  logic       [            31:0]                     sum_bits_i,
+    output logic       [      Copies-1:0][CondsPerEngine-1:0] cond_o
 );
 
   localparam int unsigned NumObjSlots = (NumEgSorted > NumJetSorted) ? NumEgSorted : NumJetSorted;
 
-  // condition word
+  // condition word, with the list select copied per object slot
   logic word_valid_q;
   logic [TblRowIdxW-1:0] word_row_q;
   // verilator lint_off UNUSEDSIGNAL
   // reserved bits of the condition word
   cond_word_t word_q;
   // verilator lint_on UNUSEDSIGNAL
+  cond_obj_e [NumObjSlots-1:0] obj_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       word_valid_q <= 1'b0;
       word_row_q <= '0;
       word_q <= '0;
+      obj_q <= {NumObjSlots{ObjNone}};
     end else begin
       word_valid_q <= word_valid_i;
+      word_q <= word_i;
+      obj_q <= {NumObjSlots{word_i.obj}};
       if (word_valid_i) begin
         word_row_q <= word_row_i;
-        word_q <= word_i;
       end
     end
   end
@@ -53,7 +58,7 @@ module eul_gdl_eng
       et = '0;
       eta = '0;
       sel_ok = 1'b0;
-      unique case (word_q.obj)
+      unique case (obj_q[i])
         ObjEg: begin
           if (i < NumEgSorted) begin
             valid = eg_i[i].cand.valid;
@@ -137,7 +142,9 @@ module eul_gdl_eng
     if (!rst_ni) begin
       cond_o <= '0;
     end else if (pass_valid_q) begin
-      cond_o[pass_row_q] <= cond_d;
+      for (int c = 0; c < Copies; c++) begin
+        cond_o[c][pass_row_q] <= cond_d;
+      end
     end
   end
 

@@ -26,6 +26,7 @@ module eul_gdl_tbl
 );
 
   localparam logic [TblRowIdxW-1:0] LastRow = TblRowIdxW'(TblRows - 1);
+  localparam int unsigned NumWords = TblRowW / 32;
 
   typedef enum logic [1:0] {
     AccIdle,
@@ -33,7 +34,7 @@ module eul_gdl_tbl
     AccResp
   } acc_state_e;
 
-  typedef logic [TblRowW/32-1:0][31:0] row_words_t;
+  typedef logic [NumWords-1:0][31:0] row_words_t;
 
   // clear of both banks after reset
   logic clear_done_q;
@@ -166,13 +167,53 @@ module eul_gdl_tbl
   assign rd_valid_o  = rd_valid_q;
   assign rd_row_o    = rd_row_q;
 
+  // selects of the row-wide muxes, copied once per word to keep their fan-out low
+  logic [NumWords-1:0] rd_bank_word_q;
+  logic [NumWords-1:0] acc_bank_word_q;
+  logic [NumWords-1:0] copy_word_q;
+  logic [NumWords-1:0] clear_word_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_word_q <= '0;
+      acc_bank_word_q <= '0;
+      copy_word_q <= '0;
+      clear_word_q <= '1;
+    end else begin
+      if (rd_en_i) begin
+        rd_bank_word_q <= {NumWords{rd_bank_i}};
+      end
+      if (acc_start) begin
+        acc_bank_word_q <= {NumWords{acc_bank_i}};
+      end
+      copy_word_q <= {NumWords{rd_copy}};
+      if (clear_row_q == LastRow) begin
+        clear_word_q <= '0;
+      end
+    end
+  end
+
   // one RAM per bank
   logic [1:0] ram_we;
   logic [1:0][TblRowIdxW-1:0] ram_waddr;
-  logic [1:0][TblRowW-1:0] ram_wdata;
+  row_words_t ram_wdata;
   logic [1:0] ram_re;
   logic [1:0][TblRowIdxW-1:0] ram_raddr;
-  logic [1:0][TblRowW-1:0] ram_rdata;
+  row_words_t [1:0] ram_rdata;
+  row_words_t rd_words;
+
+  always_comb begin
+    for (int w = 0; w < NumWords; w++) begin
+      rd_words[w] = ram_rdata[rd_bank_word_q[w]][w];
+      acc_row_data[w] = ram_rdata[acc_bank_word_q[w]][w];
+      ram_wdata[w] = copy_word_q[w] ? rd_words[w] : acc_merged[w];
+      if (clear_word_q[w]) begin
+        ram_wdata[w] = '0;
+      end
+    end
+  end
+
+  assign rd_data_o = rd_words;
 
   for (genvar b = 0; b < 2; b++) begin : g_bank
     always_comb begin
@@ -187,15 +228,12 @@ module eul_gdl_tbl
 
       ram_we[b] = 1'b0;
       ram_waddr[b] = acc_row_q;
-      ram_wdata[b] = acc_merged;
       if (!clear_done_q) begin
         ram_we[b] = 1'b1;
         ram_waddr[b] = clear_row_q;
-        ram_wdata[b] = '0;
       end else if (copy_write && (rd_bank_q != 1'(b))) begin
         ram_we[b] = 1'b1;
         ram_waddr[b] = rd_row_q;
-        ram_wdata[b] = rd_data_o;
       end else if (acc_write && (acc_bank_q == 1'(b))) begin
         ram_we[b] = 1'b1;
       end
@@ -209,19 +247,18 @@ module eul_gdl_tbl
         .rst_ni (rst_ni),
         .we_i   (ram_we[b]),
         .waddr_i(ram_waddr[b]),
-        .wdata_i(ram_wdata[b]),
+        .wdata_i(ram_wdata),
         .re_i   (ram_re[b]),
         .raddr_i(ram_raddr[b]),
         .rdata_o(ram_rdata[b])
     );
   end
 
-  assign rd_data_o = ram_rdata[rd_bank_q];
-  assign acc_row_data = ram_rdata[acc_bank_q];
-
   // the pipeline reads the active bank and word accesses reach the shadow
   `EUL_ASSERT(ReadPortFree, acc_start && rd_en_i |-> acc_bank_i != rd_bank_i)
   `EUL_ASSERT(CopyNoAccess, copy_write |-> !acc_write)
+  `EUL_ASSERT(ClearWords, clear_word_q == {NumWords{!clear_done_q}})
+  `EUL_ASSERT(CopyWords, copy_word_q == {NumWords{copy_write}})
   `EUL_ASSERT(CopyAfterClear, copy_i |-> clear_done_q)
   `EUL_ASSERT(CopyOnce, copy_i |-> !copy_arm_q && !copy_run_q && !rd_copy_q)
   `EUL_ASSERT(
