@@ -169,7 +169,8 @@ Orbit marker and resync
 ~~~~~~~~~~~~~~~~~~~~~~~
 
 ``orbit_i`` and ``resync_i`` are taken on their rising edges, a cycle in
-which the input is high after a cycle in which it was low. An edge in cycle
+which the input is high after a cycle in which it was low. The first cycle
+after reset counts as following a low cycle. An edge in cycle
 ``t`` is applied at the first crossing start at or after ``t``. An edge in a
 cycle that is not a crossing start sets ``MARKER_OFF`` or ``RESYNC_OFF`` in
 ``EVENTS``. A marker held high for many cycles is one edge and is applied
@@ -351,11 +352,22 @@ number ``X`` gives a skew from 0 to 12: ``s = t - t_C`` when ``X`` equals
 
 A passing candidate locks the lane with skew ``s`` in cycle ``t + 11``. The
 lane is then locked in every cycle until a lock drop, and it takes part from
-crossing ``X + 1``. A failing candidate marks its phase bad and the lane
-goes on hunting, so a data word that looks like a frame start cannot hold
-the lane at the wrong word. When all ten phases are marked bad, every mark
-is cleared. Marks are cleared when the lane locks and at a lock drop. A
-candidate still in progress at a lock drop is abandoned.
+the crossing after the one whose frame it locked on (crossing ``C + 1`` when
+``X`` matched ``C``, crossing ``C`` when ``X`` matched ``C - 1``). Its frame
+checks start with that crossing's frame.
+
+A candidate that fails on its CRC or on a word with valid low marks its
+phase bad, and the lane goes on hunting, so a data word that looks like a
+frame start cannot hold the lane at the wrong word. A candidate that fails
+only on its crossing number leaves its phase unmarked, because it is a real
+frame of a crossing outside the lock window (for example the last crossing
+before the orbit marker on a lane with a skew of 10 or more). The lane can
+start a new candidate with the word right after a failed candidate's last
+word. Marks are cleared when all ten phases are marked, when the lane locks,
+at a lock drop and at the start of every crossing whose tag has its first
+flag set, so a transmission error during the hunt delays a lock by at most
+one orbit. A candidate still in progress at a lock drop is abandoned, and so
+is one that would lock in the drop cycle.
 
 The link is ready in cycle ``c`` when, in cycle ``c - 1``, it was aligned
 and every lane then enabled in ``LANE_EN`` was locked.
@@ -374,8 +386,9 @@ A failing frame is still used as received. Its lane's bit is set in the
 lane errors of crossing ``n`` (carried in the record of ``n``), its error
 counter increments (saturating at 65535), its sticky error flag is set, and
 the lane is masked from crossing ``n+1`` on. A masked lane stays locked and
-checked. Writing 1 to the lane's bit in ``LANE_ERR`` clears its flag and
-its mask. The clear takes effect at the first word-0 read at least two
+checked. A frame error is taken to occur in the cycle of the frame's last
+word. Writing 1 to the lane's bit in ``LANE_ERR`` clears its flag and its
+mask. The clear takes effect at the first word-0 read at least two
 cycles after the cycle in which the write completes. If a frame error and a
 clear meet in the same cycle, the error wins.
 
@@ -702,7 +715,7 @@ is vetoed when
   in which its last beat is transferred;
 * a trigger rule would be broken.
 
-Rule ``r`` with window ``w`` from 1 to 256 and count ``k`` vetoes an accept
+Rule ``r`` with window ``w`` from 1 to 511 and count ``k`` vetoes an accept
 when ``k`` or more accepts were issued in crossings ``n-w+1`` to ``n-1``. A
 window of 0 turns the rule off. Vetoed crossings with final OR 1 and
 trigger-enable high are counted in ``DEAD_CNT``. Accepts are counted in
@@ -827,7 +840,8 @@ Global registers
      - 
      - ``[0]`` active bank, ``[1]`` swap pending, ``[2]`` tables clearing,
        ``[3]`` trigger-enable of the latest crossing, ``[4]`` link ready,
-       ``[5]`` derandomizer busy, ``[11:8]`` records held
+       ``[5]`` derandomizer busy (six or more records held), ``[11:8]``
+       records held
    * - 0x000C
      - ``EVENTS``
      - RW1C
@@ -888,8 +902,7 @@ them while the algorithms and lanes concerned are idle. A write to
 ``LANE_EN`` takes effect at the first word-0 read at least two cycles after
 the write completes. A SWAP write that completes in cycle ``c`` takes effect at the
 first crossing start at or after ``c + 2`` at which a marker is applied.
-``LANE_EN`` and ``LANE_ERR`` writes act on lane readiness from cycle
-``c + 1``.
+A ``LANE_EN`` write acts on link readiness from cycle ``c + 1``.
 
 Configuration banks
 ~~~~~~~~~~~~~~~~~~~
