@@ -510,21 +510,47 @@ module eul_daq
   // stream checks
 
 `ifndef SYNTHESIS
+  // cycles since the latest pulse of each input
+  localparam int unsigned ErrToVector = (TVector - TLaneErr) % CyclesPerXing;
+  localparam int unsigned VectorToDecision = (L1aLatency - TVector) % CyclesPerXing;
+
+  logic [3:0] err_gap_q;
+  logic [3:0] vec_gap_q;
   logic [3:0] dec_gap_q;
+  logic err_seen_q;
+  logic vec_seen_q;
   logic dec_seen_q;
   xnum_t dec_xnum_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
+      err_gap_q  <= '0;
+      vec_gap_q  <= '0;
       dec_gap_q  <= '0;
+      err_seen_q <= 1'b0;
+      vec_seen_q <= 1'b0;
       dec_seen_q <= 1'b0;
       dec_xnum_q <= '0;
-    end else if (decision_i.valid) begin
-      dec_gap_q  <= '0;
-      dec_seen_q <= 1'b1;
-      dec_xnum_q <= decision_i.tag.xnum;
-    end else if (dec_gap_q != '1) begin
-      dec_gap_q <= dec_gap_q + 1'b1;
+    end else begin
+      if (lane_err_i.valid) begin
+        err_gap_q  <= '0;
+        err_seen_q <= 1'b1;
+      end else if (err_gap_q != '1) begin
+        err_gap_q <= err_gap_q + 1'b1;
+      end
+      if (tvec_i.valid) begin
+        vec_gap_q  <= '0;
+        vec_seen_q <= 1'b1;
+      end else if (vec_gap_q != '1) begin
+        vec_gap_q <= vec_gap_q + 1'b1;
+      end
+      if (decision_i.valid) begin
+        dec_gap_q  <= '0;
+        dec_seen_q <= 1'b1;
+        dec_xnum_q <= decision_i.tag.xnum;
+      end else if (dec_gap_q != '1) begin
+        dec_gap_q <= dec_gap_q + 1'b1;
+      end
     end
   end
 `endif
@@ -547,6 +573,14 @@ module eul_daq
   `EUL_ASSERT(DecisionHasVector, decision_i.valid |-> pend_cnt_q != '0)
   `EUL_ASSERT(DecisionTagInOrder,
               decision_i.valid && (pend_cnt_q != '0) |-> decision_i.tag.xnum == pend_head.xnum)
+  `EUL_ASSERT(LaneErrEveryCrossing,
+              err_seen_q |-> lane_err_i.valid == (err_gap_q == 4'(CyclesPerXing - 1)))
+  `EUL_ASSERT(VectorEveryCrossing,
+              vec_seen_q |-> tvec_i.valid == (vec_gap_q == 4'(CyclesPerXing - 1)))
+  `EUL_ASSERT(VectorAfterLaneErr, tvec_i.valid && err_seen_q |-> err_gap_q == 4'(ErrToVector - 1))
+  `EUL_ASSERT(DecisionAfterVector,
+              decision_i.valid && vec_seen_q |-> vec_gap_q == 4'(VectorToDecision - 1))
+  `EUL_ASSERT(BusyMatchesRecords, busy_o == (records_o >= 4'(BusyRecords)))
   `EUL_ASSERT(DecisionEveryCrossing,
               dec_seen_q |-> decision_i.valid == (dec_gap_q == 4'(CyclesPerXing - 1)))
   `EUL_ASSERT(
