@@ -461,7 +461,10 @@ void Model::start_crossing() {
     blocked_ = true;
     block_until_ = t + 14;
   }
-  if (marker) aligned_ = true;
+  if (marker) {
+    aligned_ = true;
+    for (auto& lane : lanes_) lane.bad_phases = 0;
+  }
 
   tags_.push_back(tag);
   while (tags_.size() > kHistory) tags_.pop_front();
@@ -590,7 +593,8 @@ void Model::evaluate_candidate(int l) {
     c.lock_at = c.start + 11;
     c.skew = skew;
     c.part_from = part_from;
-  } else {
+  } else if (!(valid && crc_ok)) {
+    // a good frame of a crossing outside the window keeps its phase
     s.bad_phases |= uint16_t(1u << phase);
     if (s.bad_phases == 0x3FF) s.bad_phases = 0;
   }

@@ -670,17 +670,6 @@ int main() {
       for (int l = 0; l < kNumLanes; ++l) {
         const LaneState& s = b.m.lane(l);
         c.expect(!s.masked && !s.sticky, "no error on a hunting lane");
-        if (b.skew[l] == 10 && !prev_tag) {
-          // frame M-1 starts at t_M and carries number 2 where C's number minus 1 is 4095
-          c.expect(!s.locked && (s.bad_phases & 1), "lane " + std::to_string(l) + " literal rule");
-          all = false;
-          continue;
-        }
-        if (b.skew[l] > 10 && !prev_tag && !s.locked) {
-          // a look-alike may hide the first frame start, the lane then locks a crossing later or not at all
-          all = false;
-          continue;
-        }
         if (!s.locked) {
           c.expect(false, "lane " + std::to_string(l) + " not locked");
           break;
