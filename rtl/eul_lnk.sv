@@ -54,7 +54,7 @@ module eul_lnk
         .valid_i     (lane_valid_i[l]),
         .time_i      (lane_time[l/GroupSize]),
         .en_i        (lane_en_i[l]),
-        .err_clr_i   (lane_err_clr_i[l]),
+        .err_clear_i (lane_err_clr_i[l]),
         .payload_o   (payload[l]),
         .err_o       (frame_err[l]),
         .err_parity_o(frame_err_parity[l]),

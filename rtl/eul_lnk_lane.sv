@@ -13,7 +13,7 @@ module eul_lnk_lane
     input  lnk_time_t    time_i,
     // verilator lint_on UNUSEDSIGNAL
     input  logic         en_i,
-    input  logic         err_clr_i,
+    input  logic         err_clear_i,
     output payload_t     payload_o,
     output logic         err_o,
     output logic         err_parity_o,
@@ -26,11 +26,19 @@ module eul_lnk_lane
   localparam int unsigned SideHoldW = SideCrcLsb - 1;
   localparam int unsigned XnumWord = (SideXnumLsb + XnumW - 1) / SideW;
   localparam logic [IdxW-1:0] XnumIdx = IdxW'(XnumWord);
+  // the timebase shows the crossings of the cycle two before the word being
+  // checked, which for the crossing number is a cycle after the frame start
+  // plus XnumWord - 1, and for the frame end FrameWords - 2
+  localparam logic [3:0] XnumNextPhase = 4'(CyclesPerXing + 1 - XnumWord);
+  localparam logic [3:0] EndLastCur = 4'(CyclesPerXing + 1 - FrameWords);
+  localparam logic [3:0] EndLastPrev = EndLastCur + 4'(CyclesPerXing);
   localparam logic [IdxW-1:0] LastIdx = IdxW'(FrameWords - 1);
   localparam logic [3:0] SkewWrap = 4'(CyclesPerXing);
-  // a lock or error that lands at or before the word-0 read of its own
-  // crossing must wait one more read
-  localparam logic [3:0] LastEarlyLock = 4'(TLnkRead - 11);
+  // a lock or error lands this many cycles after the first word of its frame,
+  // and one that lands at or before the word-0 read of its own crossing must
+  // wait for the next read
+  localparam int unsigned ResultDelay = FrameWords + 1;
+  localparam logic [3:0] LastEarlyLock = 4'(TLnkRead - ResultDelay);
   localparam logic [3:0] LastEarlyErr = LastEarlyLock - 1'b1;
   localparam logic [LaneErrCntW-1:0] ErrCntMax = '1;
 
@@ -94,7 +102,7 @@ module eul_lnk_lane
 
   // frame state
   logic busy_q, busy_d;
-  logic tent_q, tent_d;
+  logic tentative_q, tentative_d;
   logic locked_q, locked_d;
   logic lock_new_q, lock_new_d;
   logic [IdxW-1:0] idx_q, idx_d;
@@ -128,7 +136,7 @@ module eul_lnk_lane
   // a start is taken at once and confirmed a cycle later, when the phase
   // and alignment of its cycle are known
   assign confirm = time_i.aligned && !bad_q[time_i.phase];
-  assign busy = busy_q && !(tent_q && !confirm);
+  assign busy = busy_q && !(tentative_q && !confirm);
   assign start = !locked_q && !busy && valid_q && word_q[PayloadW+SideStartBit];
   assign active = busy || start;
   assign idx = busy ? idx_q : '0;
@@ -145,15 +153,16 @@ module eul_lnk_lane
   assign crc_ok = (crc_next == frame_crc);
   assign xnum_word = active && (idx == XnumIdx);
 
-  // hunt: the frame belongs to the crossing of its first word or the one
-  // before, seen three cycles after the first word
-  assign hunt_xnum = (start_phase_q >= 4'd7) ? time_i.xing[1].tag.xnum : time_i.xing[0].tag.xnum;
-  assign hunt_xnum_m1 = (start_phase_q >= 4'd7) ? time_i.xnum_m1[1] : time_i.xnum_m1[0];
+  // hunt: the frame belongs to the crossing of its first word or the one before
+  assign hunt_xnum = (start_phase_q >= XnumNextPhase) ? time_i.xing[1].tag.xnum :
+      time_i.xing[0].tag.xnum;
+  assign hunt_xnum_m1 = (start_phase_q >= XnumNextPhase) ? time_i.xnum_m1[1] : time_i.xnum_m1[0];
   assign hunt_pass = all_valid_next && crc_ok && (same_q || prev_q);
   assign hunt_skew = same_q ? start_phase_q : start_phase_q + SkewWrap;
 
-  // locked: the crossing of the frame, seen three cycles after its first word
-  assign expect_xnum = (skew_q >= 4'd7) ? time_i.xing[1].tag.xnum : time_i.xing[0].tag.xnum;
+  // locked: the crossing of the frame
+  assign expect_xnum = (skew_q >= XnumNextPhase) ? time_i.xing[1].tag.xnum :
+      time_i.xing[0].tag.xnum;
 
   always_comb begin
     bad_marked = bad_q;
@@ -162,9 +171,9 @@ module eul_lnk_lane
 
   // parity of the crossing of the frame ending now
   always_comb begin
-    if (skew_q <= 4'd1) begin
+    if (skew_q <= EndLastCur) begin
       end_parity = time_i.xing[0].parity;
-    end else if (skew_q <= 4'(MaxSkew - 1)) begin
+    end else if (skew_q <= EndLastPrev) begin
       end_parity = time_i.xing[1].parity;
     end else begin
       end_parity = time_i.xing[2].parity;
@@ -173,7 +182,7 @@ module eul_lnk_lane
 
   always_comb begin
     busy_d = busy_q;
-    tent_d = 1'b0;
+    tentative_d = 1'b0;
     locked_d = locked_q;
     lock_new_d = lock_new_q;
     idx_d = idx_q;
@@ -188,7 +197,7 @@ module eul_lnk_lane
     frame_err_d = 1'b0;
     err_parity_d = err_parity_q;
 
-    if (tent_q && confirm) begin
+    if (tentative_q && confirm) begin
       start_phase_d = time_i.phase;
     end
 
@@ -207,7 +216,7 @@ module eul_lnk_lane
       end
       all_valid_d = all_valid_next;
       idx_d = last ? '0 : idx + 1'b1;
-      tent_d = start;
+      tentative_d = start;
     end
 
     if (xnum_word) begin
@@ -241,7 +250,7 @@ module eul_lnk_lane
 
     if (time_i.drop) begin
       busy_d = 1'b0;
-      tent_d = 1'b0;
+      tentative_d = 1'b0;
       locked_d = 1'b0;
       lock_new_d = 1'b0;
       bad_d = '0;
@@ -253,7 +262,7 @@ module eul_lnk_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       busy_q <= 1'b0;
-      tent_q <= 1'b0;
+      tentative_q <= 1'b0;
       locked_q <= 1'b0;
       lock_new_q <= 1'b0;
       idx_q <= '0;
@@ -264,7 +273,7 @@ module eul_lnk_lane
       err_parity_q <= 1'b0;
     end else begin
       busy_q <= busy_d;
-      tent_q <= tent_d;
+      tentative_q <= tentative_d;
       locked_q <= locked_d;
       lock_new_q <= lock_new_d;
       idx_q <= idx_d;
@@ -286,7 +295,7 @@ module eul_lnk_lane
 
   // enable, clear, mask and error flag
   logic en_q;
-  logic clr_q, clr_pend_q, clr_pend_d;
+  logic clear_q, clear_pend_q, clear_pend_d;
   logic mask_q, mask_d;
   logic mask_new_q, mask_new_d;
   logic flag_q, flag_d;
@@ -294,13 +303,13 @@ module eul_lnk_lane
   logic clear_now;
   logic [LaneErrCntW-1:0] err_cnt_q, err_cnt_d;
 
-  assign clear_now = clr_pend_q || clr_q;
+  assign clear_now = clear_pend_q || clear_q;
 
   always_comb begin
     mask_d = mask_q;
     mask_new_d = mask_new_q;
     flag_d = flag_q || frame_err_q;
-    clr_pend_d = clr_pend_q || clr_q;
+    clear_pend_d = clear_pend_q || clear_q;
     part_d = part_q;
 
     if (time_i.rd0) begin
@@ -308,7 +317,7 @@ module eul_lnk_lane
       mask_d = ((mask_q || mask_new_q) && !clear_now) || frame_err_q;
       mask_new_d = 1'b0;
       flag_d = (flag_q && !clear_now) || frame_err_q;
-      clr_pend_d = 1'b0;
+      clear_pend_d = 1'b0;
     end else if (frame_err_q) begin
       if (skew_q <= LastEarlyErr) begin
         mask_new_d = 1'b1;
@@ -334,8 +343,8 @@ module eul_lnk_lane
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       en_q <= 1'b0;
-      clr_q <= 1'b0;
-      clr_pend_q <= 1'b0;
+      clear_q <= 1'b0;
+      clear_pend_q <= 1'b0;
       mask_q <= 1'b0;
       mask_new_q <= 1'b0;
       flag_q <= 1'b0;
@@ -343,8 +352,8 @@ module eul_lnk_lane
       err_cnt_q <= '0;
     end else begin
       en_q <= en_i;
-      clr_q <= err_clr_i;
-      clr_pend_q <= clr_pend_d;
+      clear_q <= err_clear_i;
+      clear_pend_q <= clear_pend_d;
       mask_q <= mask_d;
       mask_new_q <= mask_new_d;
       flag_q <= flag_d;
@@ -377,7 +386,7 @@ module eul_lnk_lane
       };
 
   `EUL_ASSERT(SkewInRange, locked_q |-> skew_q <= 4'(MaxSkew))
-  `EUL_ASSERT(TentativeOnlyInHunt, tent_q |-> !locked_q && busy_q && idx_q == 4'd1)
+  `EUL_ASSERT(TentativeOnlyInHunt, tentative_q |-> !locked_q && busy_q && idx_q == 4'd1)
   `EUL_ASSERT(LockedFramesRun, locked_q |-> busy_q)
   `EUL_ASSERT(IdxInRange, idx_q <= LastIdx)
   `EUL_ASSERT(ErrorOnlyWhenLocked, frame_err_q |-> $past(locked_q))
