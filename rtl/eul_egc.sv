@@ -19,7 +19,6 @@ module eul_egc
   localparam int unsigned PairW = TowerEtW + 1;
   localparam int unsigned QuadW = TowerEtW + 2;
   localparam int unsigned MidW = TowerEtW + 3;
-  localparam int unsigned Ring5W = TowerEtW + 4;
 
   if (Latency != NumStages + 2) begin : gen_bad_latency
     $error("eul_egc: pipeline depth does not match the row schedule");
@@ -29,11 +28,10 @@ module eul_egc
   typedef logic [PairW-1:0] pair_t;
   typedef logic [QuadW-1:0] quad_t;
   typedef logic [MidW-1:0] mid_t;
-  typedef logic [Ring5W-1:0] ring5_t;
 
   typedef struct packed {
     row_hdr_t   hdr;
-    logic [7:0] had_frac;
+    logic [8:0] had_mult;
     logic [7:0] iso_frac;
   } ctl_t;
 
@@ -73,7 +71,7 @@ module eul_egc
       last_q             <= {NumGroups{row_i.hdr.row == row_t'(NumRows - 1)}};
       seed_thr_q         <= {NumGroups{cfg_i[row_i.hdr.tag.bank].seed_thr}};
       mid_ctl_q.hdr      <= row_i.hdr;
-      mid_ctl_q.had_frac <= cfg_i[row_i.hdr.tag.bank].had_frac;
+      mid_ctl_q.had_mult <= 9'(cfg_i[row_i.hdr.tag.bank].had_frac) + 9'd64;
       mid_ctl_q.iso_frac <= cfg_i[row_i.hdr.tag.bank].iso_frac;
     end
   end
@@ -145,24 +143,16 @@ module eul_egc
     end
   end
 
-  // 5-ring column sums centred on rings 2k and 2k+1
+  // e + h of rings 2k-1 to 2k+2
   quad_t [1:0][NumCols-1:0] inner1_q;
-  pair_t [1:0][NumCols-1:0] outer1_q;
   mid_t [NumCols-1:0] inner2_q;
-  pair_t [1:0][NumCols-1:0] outer2_q;
-  ring5_t [1:0][NumCols-1:0] ring5_q;
 
   always_ff @(posedge clk_i) begin
     for (int unsigned c = 0; c < NumCols; c++) begin
       inner1_q[0][c] <= quad_t'(em_pair_q[0][c]) + quad_t'(had_pair_q[0][c]);
       inner1_q[1][c] <= quad_t'(em_pair_q[2][c]) + quad_t'(had_pair_q[2][c]);
       inner2_q[c]    <= mid_t'(inner1_q[0][c]) + mid_t'(inner1_q[1][c]);
-      for (int unsigned p = 0; p < 2; p++) begin
-        ring5_q[p][c] <= ring5_t'(inner2_q[c]) + ring5_t'(outer2_q[p][c]);
-      end
     end
-    outer1_q <= outer0_q;
-    outer2_q <= outer1_q;
   end
 
   // clusters and cuts, one unit per 2x2 block
@@ -172,10 +162,11 @@ module eul_egc
   logic [EgPerRow-1:0][EgEtW-1:0] et;
 
   for (genvar j = 0; j < EgPerRow; j++) begin : gen_blk
-    logic   [1:0][1:0] blk_seed;
-    pair_t  [2:0][3:0] blk_em_pair;
-    pair_t  [2:0][3:0] blk_had_pair;
-    ring5_t [1:0][5:0] blk_ring5;
+    logic [1:0][1:0] blk_seed;
+    pair_t [2:0][3:0] blk_em_pair;
+    pair_t [2:0][3:0] blk_had_pair;
+    pair_t [1:0][5:0] blk_outer;
+    mid_t [5:0] blk_inner;
 
     for (genvar p = 0; p < 2; p++) begin : gen_seed
       assign blk_seed[p] = seed_q[p][2*j+1:2*j];
@@ -188,10 +179,11 @@ module eul_egc
       end
     end
 
-    for (genvar l = 0; l < 6; l++) begin : gen_ring5
+    for (genvar l = 0; l < 6; l++) begin : gen_iso
       for (genvar p = 0; p < 2; p++) begin : gen_ring
-        assign blk_ring5[p][l] = ring5_q[p][(2*j+NumCols-2+l)%NumCols];
+        assign blk_outer[p][l] = outer0_q[p][(2*j+NumCols-2+l)%NumCols];
       end
+      assign blk_inner[l] = inner2_q[(2*j+NumCols-2+l)%NumCols];
     end
 
     eul_egc_blk u_blk (
@@ -200,8 +192,9 @@ module eul_egc
         .seed_i    (blk_seed),
         .em_pair_i (blk_em_pair),
         .had_pair_i(blk_had_pair),
-        .had_frac_i(ctl_q[2].had_frac),
-        .ring5_i   (blk_ring5),
+        .outer_i   (blk_outer),
+        .inner_i   (blk_inner),
+        .had_mult_i(ctl_q[2].had_mult),
         .iso_frac_i(ctl_q[4].iso_frac),
         .pass_o    (pass[j]),
         .ring_o    (ring[j]),

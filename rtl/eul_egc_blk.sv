@@ -3,43 +3,44 @@
 module eul_egc_blk
   import eul_pkg::*;
 (
-    input  logic                                clk_i,
+    input  logic                                       clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions disable on the reset as well
-    input  logic                                rst_ni,
+    input  logic                                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
     // stage 1: seeds of rings 2k, 2k+1 by columns 2j, 2j+1
-    input  logic [      1:0][1:0]               seed_i,
+    input  logic [      1:0][         1:0]             seed_i,
     // stage 1: ring pairs (2k-1, 2k), (2k, 2k+1), (2k+1, 2k+2) of columns 2j-1 to 2j+2
-    input  logic [      2:0][3:0][  TowerEtW:0] em_pair_i,
-    input  logic [      2:0][3:0][  TowerEtW:0] had_pair_i,
-    // stage 3
-    input  logic [      7:0]                    had_frac_i,
-    // stage 4: 5-ring sums centred on rings 2k, 2k+1 of columns 2j-2 to 2j+3
-    input  logic [      1:0][5:0][TowerEtW+3:0] ring5_i,
+    input  logic [      2:0][         3:0][TowerEtW:0] em_pair_i,
+    input  logic [      2:0][         3:0][TowerEtW:0] had_pair_i,
+    // stage 1: e + h of rings 2k-2 and 2k+3, columns 2j-2 to 2j+3
+    input  logic [      1:0][         5:0][TowerEtW:0] outer_i,
+    // stage 3: e + h of rings 2k-1 to 2k+2, columns 2j-2 to 2j+3
+    input  logic [      5:0][TowerEtW+2:0]             inner_i,
+    input  logic [      8:0]                           had_mult_i,
     // stage 5
-    input  logic [      7:0]                    iso_frac_i,
+    input  logic [      7:0]                           iso_frac_i,
     // stage 7 result
-    output logic                                pass_o,
-    output logic                                ring_o,
-    output logic                                col_o,
-    output logic [EgEtW-1:0]                    et_o
+    output logic                                       pass_o,
+    output logic                                       ring_o,
+    output logic                                       col_o,
+    output logic [EgEtW-1:0]                           et_o
 );
 
   localparam int unsigned PairW = TowerEtW + 1;
-  localparam int unsigned Ring5W = TowerEtW + 4;
+  localparam int unsigned InnerW = TowerEtW + 3;
   localparam int unsigned EhW = EgEtW + 1;
-  localparam int unsigned ProdW = EgEtW + 8;
-  localparam int unsigned HalfW = Ring5W + 1;
-  localparam int unsigned SumW = Ring5W + 2;
+  localparam int unsigned HadProdW = EgEtW + 9;
+  localparam int unsigned IsoProdW = EgEtW + 8;
+  localparam int unsigned SumW = TowerEtW + 6;
 
   typedef logic [PairW-1:0] pair_t;
+  typedef logic [InnerW-1:0] inner_t;
   typedef logic [EgEtW-1:0] et_t;
   typedef logic [EhW-1:0] eh_t;
-  typedef logic [ProdW-1:0] prod_t;
-  typedef logic [Ring5W-1:0] ring5_t;
-  typedef logic [HalfW-1:0] half_t;
+  typedef logic [HadProdW-1:0] had_prod_t;
+  typedef logic [IsoProdW-1:0] iso_prod_t;
   typedef logic [SumW-1:0] sum_t;
-  typedef logic signed [HalfW-1:0] rest_t;
+  typedef logic signed [SumW:0] signed_sum_t;
 
   // seed position in the block
   logic seed;
@@ -50,11 +51,23 @@ module eul_egc_blk
   assign ring = seed_i[1][0] | seed_i[1][1];
   assign col  = seed_i[0][1] | seed_i[1][1];
 
+  logic [6:1] seed_q;
+  logic [7:1] ring_q;
+  logic [7:1] col_q;
+
+  always_ff @(posedge clk_i) begin
+    seed_q <= {seed_q[5:1], seed};
+    ring_q <= {ring_q[6:1], ring};
+    col_q  <= {col_q[6:1], col};
+  end
+
   // the four windows: Q0, Q1 on ring pair ring + 1, Q2, Q3 on ring pair ring
   pair_t [1:0][2:0] em_sel;
   pair_t [1:0][2:0] had_sel;
   et_t [3:0] em_quad_d;
   et_t [3:0] had_quad_d;
+  et_t [3:0] em_quad_q;
+  et_t [3:0] had_quad_q;
 
   always_comb begin
     for (int unsigned a = 0; a < 2; a++) begin
@@ -73,18 +86,23 @@ module eul_egc_blk
     had_quad_d[3] = et_t'(had_sel[0][0]) + et_t'(had_sel[0][1]);
   end
 
-  logic [6:1] seed_q;
-  logic [7:1] ring_q;
-  logic [7:1] col_q;
-  et_t  [3:0] em_quad_q;
-  et_t  [3:0] had_quad_q;
-
   always_ff @(posedge clk_i) begin
-    seed_q     <= {seed_q[5:1], seed};
-    ring_q     <= {ring_q[6:1], ring};
-    col_q      <= {col_q[6:1], col};
     em_quad_q  <= em_quad_d;
     had_quad_q <= had_quad_d;
+  end
+
+  // outer ring of the 5x5 on the seed's side, five columns in two pairs and a single
+  pair_t [5:0] outer;
+  logic [1:0][PairW:0] outer_half1_q;
+  pair_t outer_last1_q;
+
+  assign outer = outer_i[ring];
+
+  always_ff @(posedge clk_i) begin
+    for (int unsigned h = 0; h < 2; h++) begin
+      outer_half1_q[h] <= (PairW + 1)'(outer[2*h+col]) + (PairW + 1)'(outer[2*h+1+col]);
+    end
+    outer_last1_q <= outer[4+col];
   end
 
   // cluster: the first window with the largest EM sum
@@ -94,6 +112,8 @@ module eul_egc_blk
   et_t had_d;
   et_t em2_q;
   et_t had2_q;
+  logic [PairW+1:0] outer_four2_q;
+  pair_t outer_last2_q;
 
   always_comb begin
     ge = '0;
@@ -115,71 +135,69 @@ module eul_egc_blk
   end
 
   always_ff @(posedge clk_i) begin
-    em2_q  <= em_d;
-    had2_q <= had_d;
+    em2_q         <= em_d;
+    had2_q        <= had_d;
+    outer_four2_q <= (PairW + 2)'(outer_half1_q[0]) + (PairW + 2)'(outer_half1_q[1]);
+    outer_last2_q <= outer_last1_q;
   end
 
-  // cluster EM plus HAD, hadronic product
-  et_t   em3_q;
-  et_t   had3_q;
-  eh_t   eh3_q;
-  prod_t had_prod3_q;
+  // cluster e + h and (64 + had_frac) E, inner rings of the 5x5 in two pairs and a single
+  et_t em3_q;
+  eh_t eh3_q;
+  had_prod_t had_prod3_q;
+  logic [PairW+2:0] outer3_q;
+  logic [1:0][InnerW:0] inner_half3_q;
+  inner_t inner_last3_q;
 
   always_ff @(posedge clk_i) begin
     em3_q       <= em2_q;
-    had3_q      <= had2_q;
     eh3_q       <= eh_t'(em2_q) + eh_t'(had2_q);
-    had_prod3_q <= prod_t'(had_frac_i) * prod_t'(em2_q);
-  end
-
-  // hadronic cut, 5x5 columns of the seed ring in two pairs and a single
-  ring5_t [5:0] ring5;
-  half_t [1:0] half_d;
-  et_t em4_q;
-  eh_t eh4_q;
-  logic had_ok4_q;
-  half_t [1:0] half4_q;
-  ring5_t last4_q;
-
-  assign ring5 = ring5_i[ring_q[3]];
-
-  always_comb begin
+    had_prod3_q <= had_prod_t'(had_mult_i) * had_prod_t'(em2_q);
+    outer3_q    <= (PairW + 3)'(outer_four2_q) + (PairW + 3)'(outer_last2_q);
     for (int unsigned h = 0; h < 2; h++) begin
-      half_d[h] = half_t'(ring5[2*h+col_q[3]]) + half_t'(ring5[2*h+1+col_q[3]]);
+      inner_half3_q[h] <= (InnerW + 1)'(inner_i[2*h+col_q[2]]) + (InnerW + 1)'(inner_i[2*h+1+col_q[2]]);
     end
+    inner_last3_q <= inner_i[4+col_q[2]];
   end
 
+  // hadronic cut, 64 H <= had_frac E taken as 64 (E + H) <= (64 + had_frac) E
+  et_t  em4_q;
+  eh_t  eh4_q;
+  logic had_ok4_q;
+  sum_t inner_four4_q;
+  sum_t rest4_q;
+
   always_ff @(posedge clk_i) begin
-    em4_q     <= em3_q;
-    eh4_q     <= eh3_q;
-    had_ok4_q <= prod_t'({had3_q, 6'b0}) <= had_prod3_q;
-    half4_q   <= half_d;
-    last4_q   <= ring5[4+col_q[3]];
+    em4_q         <= em3_q;
+    eh4_q         <= eh3_q;
+    had_ok4_q     <= had_prod_t'({eh3_q, 6'b0}) <= had_prod3_q;
+    inner_four4_q <= sum_t'(inner_half3_q[0]) + sum_t'(inner_half3_q[1]);
+    rest4_q       <= sum_t'(inner_last3_q) + sum_t'(outer3_q);
   end
 
-  // 5x5 sum without its last column, last column less the cluster
-  et_t   em5_q;
-  logic  had_ok5_q;
-  sum_t  part5_q;
-  rest_t rest5_q;
-  prod_t iso_prod5_q;
+  // 5x5 without the cluster, in two parts
+  et_t em5_q;
+  logic had_ok5_q;
+  sum_t inner_four5_q;
+  signed_sum_t rest5_q;
+  iso_prod_t iso_prod5_q;
 
   always_ff @(posedge clk_i) begin
-    em5_q       <= em4_q;
-    had_ok5_q   <= had_ok4_q;
-    part5_q     <= sum_t'(half4_q[0]) + sum_t'(half4_q[1]);
-    rest5_q     <= rest_t'(last4_q) - rest_t'(eh4_q);
-    iso_prod5_q <= prod_t'(iso_frac_i) * prod_t'(em4_q);
+    em5_q         <= em4_q;
+    had_ok5_q     <= had_ok4_q;
+    inner_four5_q <= inner_four4_q;
+    rest5_q       <= $signed({1'b0, rest4_q}) - $signed((SumW + 1)'(eh4_q));
+    iso_prod5_q   <= iso_prod_t'(iso_frac_i) * iso_prod_t'(em4_q);
   end
 
   // isolation energy
-  logic signed [SumW:0] iso_d;
+  signed_sum_t iso_d;
   et_t em6_q;
   logic had_ok6_q;
   sum_t iso6_q;
-  prod_t iso_prod6_q;
+  iso_prod_t iso_prod6_q;
 
-  assign iso_d = $signed({1'b0, part5_q}) + (SumW + 1)'(rest5_q);
+  assign iso_d = $signed({1'b0, inner_four5_q}) + rest5_q;
 
   always_ff @(posedge clk_i) begin
     em6_q       <= em5_q;

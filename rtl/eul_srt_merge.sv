@@ -70,14 +70,12 @@ module eul_srt_merge
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      m1_row_q   <= row_i;
-      m1_tag_q   <= tag_i;
-      m1_list_q  <= in_list;
-      m1_fresh_q <= in_fresh;
-      m1_item_q  <= item_i;
-      m1_above_q <= m1_above_d;
-    end
+    m1_row_q   <= row_i;
+    m1_tag_q   <= tag_i;
+    m1_list_q  <= in_list;
+    m1_fresh_q <= in_fresh;
+    m1_item_q  <= item_i;
+    m1_above_q <= m1_above_d;
   end
 
   // count the entries ahead in the other list
@@ -120,15 +118,13 @@ module eul_srt_merge
   end
 
   always_ff @(posedge clk_i) begin
-    if (m1_valid_q) begin
-      m2_row_q        <= m1_row_q;
-      m2_tag_q        <= m1_tag_q;
-      m2_list_q       <= m1_list_q;
-      m2_fresh_q      <= m1_fresh_q;
-      m2_item_q       <= m1_item_q;
-      m2_ahead_list_q <= m2_ahead_list_d;
-      m2_ahead_new_q  <= m2_ahead_new_d;
-    end
+    m2_row_q        <= m1_row_q;
+    m2_tag_q        <= m1_tag_q;
+    m2_list_q       <= m1_list_q;
+    m2_fresh_q      <= m1_fresh_q;
+    m2_item_q       <= m1_item_q;
+    m2_ahead_list_q <= m2_ahead_list_d;
+    m2_ahead_new_q  <= m2_ahead_new_d;
   end
 
   // place both lists by position and write the running list back

@@ -60,12 +60,10 @@ module eul_srt_row
   end
 
   always_ff @(posedge clk_i) begin
-    if (valid_i) begin
-      s1_row_q   <= row_i;
-      s1_tag_q   <= tag_i;
-      s1_item_q  <= item_i;
-      s1_above_q <= s1_above_d;
-    end
+    s1_row_q   <= row_i;
+    s1_tag_q   <= tag_i;
+    s1_item_q  <= item_i;
+    s1_above_q <= s1_above_d;
   end
 
   // rank: valid items ahead, equal keys ordered by index
@@ -98,12 +96,10 @@ module eul_srt_row
   end
 
   always_ff @(posedge clk_i) begin
-    if (s1_valid_q) begin
-      s2_row_q  <= s1_row_q;
-      s2_tag_q  <= s1_tag_q;
-      s2_item_q <= s1_item_q;
-      s2_rank_q <= s2_rank_d;
-    end
+    s2_row_q  <= s1_row_q;
+    s2_tag_q  <= s1_tag_q;
+    s2_item_q <= s1_item_q;
+    s2_rank_q <= s2_rank_d;
   end
 
   // place the leading items by rank
