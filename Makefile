@@ -1,3 +1,6 @@
+SHELL := /bin/bash
+.SHELLFLAGS := -o pipefail -c
+
 TOP ?= eul_top
 UNIT ?= eul_daq
 FILELIST := rtl/eul.f
@@ -52,12 +55,12 @@ elab:
 
 # flop count and a timing run of the synthesized netlist, outside CI
 synth: $(SYN_DIR)/libs.done
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
-	TOP=$(TOP) FILELIST=$(FILELIST) SYN_DIR=$(SYN_DIR) CLOCK_PS=$(CLOCK_PS) \
-	  MACRO_LIBS="$(MACRO_LIBS)" DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
-	  CELL_LIBS="$(CELL_LIBS)" \
+	TOP=$(TOP) FILELIST=$(FILELIST) SYN_DIR=$(SYN_DIR) MACRO_LIBS="$(MACRO_LIBS)" \
 	  $(YOSYS) -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
 	$(PYTHON) syn/flops.py $(SYN_DIR)/stat.json $(TOP) $(FLOP_LIMIT) | tee $(SYN_DIR)/flops.txt
+	SYN_DIR=$(SYN_DIR) CLOCK_PS=$(CLOCK_PS) CELL_LIBS="$(CELL_LIBS)" \
+	  DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  $(YOSYS) -q -l $(SYN_DIR)/map.log -c syn/map.tcl
 	TOP=$(TOP) SYN_DIR=$(SYN_DIR) LIBS="$(CELL_LIBS) $(MACRO_LIBS)" \
 	  $(STA) -no_init -no_splash -exit syn/sta.tcl | tee $(SYN_DIR)/timing.txt
 

@@ -11,14 +11,4 @@ yosys hierarchy -check -top $top
 yosys synth -top $top -noabc
 yosys tee -q -o $out/stat.json stat -json -hierarchy -top $top
 
-# map onto the slow-corner cells for the timing run
-yosys dfflibmap -liberty $::env(DFF_LIB)
-set abc_libs {}
-foreach lib $::env(CELL_LIBS) {
-  lappend abc_libs -liberty $lib
-}
-yosys abc -D $::env(CLOCK_PS) -script [file dirname [info script]]/abc.script {*}$abc_libs
-yosys hilomap -singleton -hicell TIEHIx1_ASAP7_75t_R H -locell TIELOx1_ASAP7_75t_R L
-yosys setundef -zero
-yosys opt_clean -purge
-yosys write_verilog -noattr -noexpr $out/netlist.v
+yosys write_rtlil $out/generic.il
