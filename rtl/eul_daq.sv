@@ -22,6 +22,8 @@ module eul_daq
   localparam int unsigned RecordWords = RecordBeats / BeatsPerWord;
   localparam int unsigned WordIdxW = $clog2(RecordWords);
   localparam int unsigned SlotW = $clog2(NumSlots);
+  // slots sit eight words apart so that the address is {slot, word}, which
+  // leaves two words of every slot and the top four slots unused
   localparam int unsigned RamAddrW = SlotW + WordIdxW;
   localparam int unsigned RamDepth = 1 << RamAddrW;
   localparam int unsigned ErrHiW = NumLanes - NumCalLanes;
