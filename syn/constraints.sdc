@@ -1,7 +1,11 @@
 set clk_period 2500
 set clk_port [get_ports clk_i]
+
+# the units on the other side of every port are clocked from the same tree,
+# so the minimum input delay includes about 250 ps of clock insertion delay
+# ahead of the launching flop
 set in_max 750
-set in_min 50
+set in_min 300
 set out_max 750
 set out_min 0
 
