@@ -82,7 +82,7 @@ struct Crossing {
   uint64_t row0_edge = 0;
 };
 
-enum class Shape { kFull, kEqual, kEmpty, kRandom, kExtreme, kSingle };
+enum class Shape { kFull, kEqual, kEmpty, kRandom, kExtreme, kSingle, kRowMix };
 
 class Bench {
  public:
@@ -141,6 +141,7 @@ class Bench {
     uint64_t kmax = (1ull << kKeyW) - 1;
     int single_row = rng_() % kNumRows, single_slot = rng_() % kNumIn;
     for (int r = 0; r < kNumRows; ++r) {
+      int row_kind = rng_() % 4;
       for (int i = 0; i < kNumIn; ++i) {
         Item it;
         switch (shape) {
@@ -164,6 +165,17 @@ class Bench {
           }
           case Shape::kSingle:
             it = random_item(r == single_row && i == single_slot);
+            break;
+          // rows that are full, empty, sparse or of a few keys
+          case Shape::kRowMix:
+            if (row_kind == 0)
+              it = random_item(true);
+            else if (row_kind == 1)
+              it = random_item(false);
+            else if (row_kind == 2)
+              it = random_item(rng_() % 6 == 0);
+            else
+              it = random_item(true, 3);
             break;
         }
         x.rows[r][i] = it;
@@ -284,6 +296,7 @@ int main(int argc, char** argv) {
       {"single", {Shape::kSingle}, 30, 0},
       {"extreme_keys", {Shape::kExtreme}, 30, 0},
       {"random", {Shape::kRandom}, 200, 0},
+      {"row_mix", {Shape::kRowMix}, 200, 0},
       {"mixed_back_to_back", {Shape::kFull, Shape::kEmpty, Shape::kEqual, Shape::kRandom, Shape::kSingle}, 200, 0},
       {"gaps", {Shape::kRandom, Shape::kFull, Shape::kEqual}, 60, 7},
   };
