@@ -375,13 +375,30 @@ module eul_muo
               st_first |-> done_any_q && (set_tag_q[done_set_q] == st_row_i.hdr.tag))
   `EUL_ASSERT(SetHeldToOutput, near_valid_q |-> !(lnk_hi_word && (fill_set_q == near_set_q)))
 
+`ifndef SYNTHESIS
+  // the landing checks look back only as far as the reset
+  logic [5:0] since_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+`endif
+
   // verilator lint_off TICKCOUNT
   // the set lands a fixed number of cycles after both input streams
-  `EUL_ASSERT(SetLandsAfterLinks, set_o.hdr.valid == $past
-              (lnk_row_i.hdr.valid && (lnk_row_i.hdr.row == '0), TMuoSet - TLnkRow))
-  `EUL_ASSERT(SetLandsAfterSt, set_o.hdr.valid == $past(st_first, TMuoSet - TStRow))
-  `EUL_ASSERT(SetTag, set_o.hdr.valid |-> (set_o.hdr.tag == $past(lnk_row_i.hdr.tag,
-                                                                  TMuoSet - TLnkRow)))
+  `EUL_ASSERT(SetLandsAfterLinks,
+              (since_reset_q >= 6'(TMuoSet - TLnkRow)) |-> (set_o.hdr.valid == $past
+              (lnk_row_i.hdr.valid && (lnk_row_i.hdr.row == '0), TMuoSet - TLnkRow)))
+  `EUL_ASSERT(SetLandsAfterSt, (since_reset_q >= 6'(TMuoSet - TStRow)) |-> (set_o.hdr.valid == $past
+                               (st_first, TMuoSet - TStRow)))
+  `EUL_ASSERT(
+      SetTag,
+      (since_reset_q >= 6'(TMuoSet - TLnkRow)) && set_o.hdr.valid |-> (set_o.hdr.tag == $past
+      (lnk_row_i.hdr.tag, TMuoSet - TLnkRow)))
   // verilator lint_on TICKCOUNT
 
 endmodule

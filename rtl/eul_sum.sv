@@ -671,12 +671,29 @@ module eul_sum
         jet_row_i.hdr.valid && jet_row_i.jet[m].valid |-> (jet_row_i.jet[m].phi[4:1] == 4'(m)))
   end
 
+`ifndef SYNTHESIS
+  // the landing checks look back only as far as the reset
+  logic [5:0] since_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (since_reset_q != '1) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+`endif
+
   // verilator lint_off TICKCOUNT
   // the jet rows of a crossing follow its tower rows, and the sums follow both
-  `EUL_ASSERT(JetRowsFollowTowers, jet_row_i.hdr == $past(tower_row_i.hdr, TJetRow - TCalRow))
-  `EUL_ASSERT(SumsLand, sums_o.valid == $past(tower_row_i.hdr.valid && (tower_row_i.hdr.row == '0),
-                                              TSums - TCalRow))
-  `EUL_ASSERT(SumsTag, sums_o.valid |-> (sums_o.tag == $past(tower_row_i.hdr.tag, TSums - TCalRow)))
+  `EUL_ASSERT(JetRowsFollowTowers,
+              (since_reset_q >= 6'(TJetRow - TCalRow)) |-> (jet_row_i.hdr == $past
+              (tower_row_i.hdr, TJetRow - TCalRow)))
+  `EUL_ASSERT(SumsLand, (since_reset_q >= 6'(TSums - TCalRow)) |-> (sums_o.valid == $past
+                        (tower_row_i.hdr.valid && (tower_row_i.hdr.row == '0), TSums - TCalRow)))
+  `EUL_ASSERT(SumsTag,
+              (since_reset_q >= 6'(TSums - TCalRow)) && sums_o.valid |-> (sums_o.tag == $past
+              (tower_row_i.hdr.tag, TSums - TCalRow)))
   // verilator lint_on TICKCOUNT
   `EUL_ASSERT(ExSquareSlotFree, ex_dly_q[ExSqTap] |-> !term_step_q.valid)
   `EUL_ASSERT(HtSquareSlotFree, ht_sq_req_q |-> !hterm_step_q.valid)
