@@ -26,6 +26,8 @@ module eul_ram_1r1w #(
   if (UseMacro) begin : g_macro
 `ifdef EUL_ASAP7
 
+    // the liberty views give no polarity, so enables and write mask are taken
+    // as active high, and read data is used only in the cycle after a read
     // tile by depth: fakeregfile_32x46, fakeregfile_64x64, fakeregfile_128x64
     localparam int unsigned TileDepth = (Depth <= 32) ? 32 : (Depth <= 64) ? 64 : 128;
     localparam int unsigned TileWidth = (Depth <= 32) ? 46 : 64;
