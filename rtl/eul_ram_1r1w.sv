@@ -27,7 +27,8 @@ module eul_ram_1r1w #(
 `ifdef EUL_ASAP7
 
     // the liberty views give no polarity, so enables and write mask are taken
-    // as active high, and read data is used only in the cycle after a read
+    // as active high, and read data is only defined in the cycle after a read
+
     // tile by depth: fakeregfile_32x46, fakeregfile_64x64, fakeregfile_128x64
     localparam int unsigned TileDepth = (Depth <= 32) ? 32 : (Depth <= 64) ? 64 : 128;
     localparam int unsigned TileWidth = (Depth <= 32) ? 46 : 64;

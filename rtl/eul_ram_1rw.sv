@@ -26,7 +26,8 @@ module eul_ram_1rw #(
 `ifdef EUL_ASAP7
 
     // the liberty views give no polarity, so enables and write mask are taken
-    // as active high, and read data is used only in the cycle after a read
+    // as active high, and read data is only defined in the cycle after a read
+
     // tile by width: fakeram7_256x32, fakeram7_128x64, fakeram7_64x256
     localparam int unsigned TileWidth = (Width <= 32) ? 32 : (Width <= 64) ? 64 : 256;
     localparam int unsigned TileDepth = (Width <= 32) ? 256 : (Width <= 64) ? 128 : 64;
