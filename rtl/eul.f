@@ -17,7 +17,9 @@ rtl/eul_egc.sv
 // eul_jet
 rtl/eul_jet.sv
 // eul_sum
+rtl/eul_sum_pkg.sv
 rtl/eul_sum_dot.sv
+rtl/eul_sum_ht.sv
 rtl/eul_sum.sv
 // eul_muo
 rtl/eul_muo.sv
