@@ -78,7 +78,8 @@ module eul_muo
     end
   end
 
-  // a low word waits for its high word, so a set changes only at its candidates' last words
+  // A low word waits for its high word, so that crossing n+2 first writes a set
+  // at the edge that loads crossing n's muon set from it.
   always_ff @(posedge clk_i) begin
     for (int m = 0; m < NumMuoLanes; m++) begin
       if (lnk_lo_word) begin

@@ -260,6 +260,8 @@ module eul_sum
       .res_o       (ey_res)
   );
 
+  // The squares wait for the idle slot between two crossings' products. This
+  // relies on crossings ten cycles apart, which ExSquareSlotFree checks.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ex_dly_q <= '0;

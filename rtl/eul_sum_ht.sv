@@ -291,6 +291,8 @@ module eul_sum_ht
       .res_o       (hty_res)
   );
 
+  // The squares use the idle slot before the next crossing's products, which
+  // relies on crossings ten cycles apart (HtSquareSlotFree).
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       ht_sq_req_q <= 1'b0;
