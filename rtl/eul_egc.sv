@@ -87,7 +87,7 @@ module eul_egc
     end
   end
 
-  // rings 2k-1 to 2k+3 around row k; rows outside the crossing read as zero
+  // rings 2k-1 to 2k+3 around row k, zero outside the crossing
   et_t [5:1][NumCols-1:0] em;
   et_t [5:1][NumCols-1:0] had;
   pair_t [NumCols-1:0] top_sum;
@@ -108,7 +108,7 @@ module eul_egc
     end
   end
 
-  // seeds: above threshold, above earlier and not below later neighbours
+  // seeds above threshold, above earlier and not below later neighbours
   logic [1:0][NumCols-1:0] seed_d;
   logic [1:0][NumCols-1:0] seed_q;
 

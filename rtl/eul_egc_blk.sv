@@ -7,19 +7,19 @@ module eul_egc_blk
     /* verilator lint_off SYNCASYNCNET */  // assertions disable on the reset as well
     input  logic                                       rst_ni,
     /* verilator lint_on SYNCASYNCNET */
-    // stage 1: seeds of rings 2k, 2k+1 by columns 2j, 2j+1
+    // seeds of rings 2k, 2k+1 by columns 2j, 2j+1, stage 1
     input  logic [      1:0][         1:0]             seed_i,
-    // stage 1: ring pairs (2k-1, 2k), (2k, 2k+1), (2k+1, 2k+2) of columns 2j-1 to 2j+2
+    // ring pairs (2k-1, 2k), (2k, 2k+1), (2k+1, 2k+2) of columns 2j-1 to 2j+2, stage 1
     input  logic [      2:0][         3:0][TowerEtW:0] em_pair_i,
     input  logic [      2:0][         3:0][TowerEtW:0] had_pair_i,
-    // stage 1: e + h of rings 2k-2 and 2k+3, columns 2j-2 to 2j+3
+    // e + h of rings 2k-2 and 2k+3 of columns 2j-2 to 2j+3, stage 1
     input  logic [      1:0][         5:0][TowerEtW:0] outer_i,
-    // stage 3: e + h of rings 2k-1 to 2k+2, columns 2j-2 to 2j+3
+    // e + h of rings 2k-1 to 2k+2 of columns 2j-2 to 2j+3, stage 3
     input  logic [      5:0][TowerEtW+2:0]             inner_i,
     input  logic [      8:0]                           had_mult_i,
-    // stage 5
+    // stage 5 constant
     input  logic [      7:0]                           iso_frac_i,
-    // stage 7 result
+    // result, stage 7
     output logic                                       pass_o,
     output logic                                       ring_o,
     output logic                                       col_o,
@@ -105,7 +105,7 @@ module eul_egc_blk
     outer_last1_q <= outer[4+col];
   end
 
-  // cluster: the first window with the largest EM sum
+  // cluster is the first window with the largest EM sum
   logic [2:0][3:0] ge;
   logic [3:0] win;
   et_t em_d;

@@ -42,6 +42,7 @@ module eul_srt_final
   endfunction
 
   // compare every pair of entries from different lists
+  // The lists are copied because the next crossing overwrites them before the output is placed.
   logic f1_done_q;
   tag_t f1_tag_q;
   item_t [NumLists-1:0][NumOut-1:0] f1_item_q;

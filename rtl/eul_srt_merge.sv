@@ -128,6 +128,8 @@ module eul_srt_merge
   end
 
   // place both lists by position and write the running list back
+  // The list is read here again rather than piped. Rows of one list are three apart, so nothing
+  // writes it between the compare and this write.
   logic [NumOut-1:0] m2_list_valid;
   logic [NumOut-1:0][NumOut-1:0] pick_list;
   logic [NumOut-1:0][NumOut-1:0] pick_new;

@@ -66,7 +66,7 @@ module eul_srt_row
     s1_above_q <= s1_above_d;
   end
 
-  // rank: valid items ahead, equal keys ordered by index
+  // rank counts the valid items ahead, equal keys in index order
   logic s2_valid_q;
   row_t s2_row_q;
   tag_t s2_tag_q;
