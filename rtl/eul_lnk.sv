@@ -63,18 +63,32 @@ module eul_lnk
     );
   end
 
-  // link ready
-  logic ready_q;
+  // link ready, from the state of the cycle before. LANE_EN is taken as it
+  // is now, because a write acts on readiness from the cycle after it
+  // completes, and alignment from a marker crossing counts from its start
+  // cycle, a cycle before its tag arrives, so the output is an AND of these
+  // registers with the enable register and the crossing input.
+  logic aligned_q;
+  logic drop_q;
+  logic [NumLanes-1:0] locked_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ready_q <= 1'b0;
+      aligned_q <= 1'b0;
+      drop_q <= 1'b0;
+      locked_q <= '0;
     end else begin
-      ready_q <= lane_time[0].aligned && (&(locked | ~lane_en_i));
+      drop_q <= lane_time[0].drop;
+      if (xing_i.start && xing_i.tag.first) begin
+        aligned_q <= 1'b1;
+      end else if (drop_q) begin
+        aligned_q <= 1'b0;
+      end
+      locked_q <= locked;
     end
   end
 
-  assign ready_o = ready_q;
+  assign ready_o = (aligned_q || (xing_i.start && xing_i.tag.first)) && (&(locked_q | ~lane_en_i));
 
   // row header
   row_hdr_t hdr_q, hdr_d;

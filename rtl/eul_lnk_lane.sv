@@ -113,6 +113,9 @@ module eul_lnk_lane
   logic [CyclesPerXing-1:0] bad_q, bad_d;
   logic [3:0] skew_d;
   logic frame_err_d, frame_err_q;
+  logic drain_q;
+  logic marked_q, marked_d;
+  logic [CyclesPerXing-1:0] bad_kept;
   logic err_parity_d, err_parity_q;
 
   logic confirm, busy, start, active, last;
@@ -135,7 +138,7 @@ module eul_lnk_lane
 
   // a start is taken at once and confirmed a cycle later, when the phase
   // and alignment of its cycle are known
-  assign confirm = time_i.aligned && !bad_q[time_i.phase];
+  assign confirm = time_i.aligned && (time_i.marker || !bad_q[time_i.phase]);
   assign busy = busy_q && !(tentative_q && !confirm);
   assign start = !locked_q && !busy && valid_q && word_q[PayloadW+SideStartBit];
   assign active = busy || start;
@@ -164,8 +167,15 @@ module eul_lnk_lane
   assign expect_xnum = (skew_q >= XnumNextPhase) ? time_i.xing[1].tag.xnum :
       time_i.xing[0].tag.xnum;
 
+  // marks are cleared at a marker crossing, except one set by a candidate
+  // that ended in the marker cycle itself
   always_comb begin
-    bad_marked = bad_q;
+    bad_kept = bad_q;
+    if (time_i.marker) begin
+      bad_kept = '0;
+      bad_kept[start_phase_q] = marked_q;
+    end
+    bad_marked = bad_kept;
     bad_marked[start_phase_q] = 1'b1;
   end
 
@@ -192,7 +202,8 @@ module eul_lnk_lane
     same_d = same_q;
     prev_d = prev_q;
     all_valid_d = all_valid_q;
-    bad_d = bad_q;
+    bad_d = bad_kept;
+    marked_d = 1'b0;
     skew_d = skew_q;
     frame_err_d = 1'b0;
     err_parity_d = err_parity_q;
@@ -228,8 +239,9 @@ module eul_lnk_lane
       prev_d = (frame_xnum == hunt_xnum_m1) && (start_phase_q <= 4'(MaxSkew - CyclesPerXing));
     end
 
-    if (locked_q) begin
-      busy_d = 1'b1;
+    // after a lock drop the frame ending in the next cycle is still checked
+    if (locked_q || drain_q) begin
+      busy_d = locked_q;
       if (last) begin
         frame_err_d  = !same_q || !all_valid_next || !crc_ok;
         err_parity_d = end_parity;
@@ -241,21 +253,22 @@ module eul_lnk_lane
         lock_new_d = (hunt_skew <= LastEarlyLock);
         skew_d = hunt_skew;
         bad_d = '0;
-      end else begin
+      end else if (!(all_valid_next && crc_ok)) begin
+        // a good frame outside the lock window keeps its phase
         bad_d = (&bad_marked) ? '0 : bad_marked;
+        marked_d = 1'b1;
       end
     end else begin
       busy_d = active;
     end
 
     if (time_i.drop) begin
-      busy_d = 1'b0;
+      busy_d = locked_q;
       tentative_d = 1'b0;
       locked_d = 1'b0;
       lock_new_d = 1'b0;
       bad_d = '0;
-      skew_d = '0;
-      frame_err_d = 1'b0;
+      marked_d = 1'b0;
     end
   end
 
@@ -271,6 +284,8 @@ module eul_lnk_lane
       skew_q <= '0;
       frame_err_q <= 1'b0;
       err_parity_q <= 1'b0;
+      drain_q <= 1'b0;
+      marked_q <= 1'b0;
     end else begin
       busy_q <= busy_d;
       tentative_q <= tentative_d;
@@ -282,6 +297,8 @@ module eul_lnk_lane
       skew_q <= skew_d;
       frame_err_q <= frame_err_d;
       err_parity_q <= err_parity_d;
+      drain_q <= time_i.drop && locked_q;
+      marked_q <= marked_d;
     end
   end
 
@@ -301,29 +318,54 @@ module eul_lnk_lane
   logic flag_q, flag_d;
   logic part_q, part_d;
   logic clear_now;
+  logic wipe_q, wipe_late_q;
+  logic err_counts;
+  logic cleared_q, cleared_d;
+  logic keep_part_q, keep_mask_q, keep_flag_q;
+  logic clear_lost;
+  logic part_now;
   logic [LaneErrCntW-1:0] err_cnt_q, err_cnt_d;
 
-  assign clear_now = clear_pend_q || clear_q;
+  assign clear_now  = clear_pend_q || clear_q;
+
+  // an error lands on the flag and mask two cycles after the last word of
+  // its frame, so a clear or lock drop also wipes the errors that arrive in
+  // the two cycles after it
+  assign err_counts = frame_err_q && !wipe_q;
+
+  // a frame error in the cycle of the word-0 read cancels a clear taking
+  // effect at that read, which is known a cycle later, so the state before
+  // the clear is kept for one cycle and the payload select takes the error
+  // straight from the check
+  assign clear_lost = cleared_q && frame_err_d;
+  assign part_now   = clear_lost ? keep_part_q : part_q;
 
   always_comb begin
     mask_d = mask_q;
     mask_new_d = mask_new_q;
-    flag_d = flag_q || frame_err_q;
+    flag_d = flag_q || err_counts;
     clear_pend_d = clear_pend_q || clear_q;
-    part_d = part_q;
+    part_d = part_now;
+    cleared_d = 1'b0;
 
     if (time_i.rd0) begin
       part_d = en_q && locked_q && !lock_new_q && !(mask_q && !clear_now);
-      mask_d = ((mask_q || mask_new_q) && !clear_now) || frame_err_q;
+      mask_d = (mask_q || mask_new_q || err_counts) && !clear_now;
       mask_new_d = 1'b0;
-      flag_d = (flag_q && !clear_now) || frame_err_q;
+      flag_d = (flag_q || err_counts) && !clear_now;
       clear_pend_d = 1'b0;
-    end else if (frame_err_q) begin
+      cleared_d = clear_now;
+    end else if (err_counts) begin
       if (skew_q <= LastEarlyErr) begin
         mask_new_d = 1'b1;
       end else begin
         mask_d = 1'b1;
       end
+    end
+
+    if (clear_lost) begin
+      mask_d = mask_d || keep_mask_q;
+      flag_d = flag_d || keep_flag_q;
     end
 
     if (time_i.drop) begin
@@ -350,6 +392,12 @@ module eul_lnk_lane
       flag_q <= 1'b0;
       part_q <= 1'b0;
       err_cnt_q <= '0;
+      wipe_q <= 1'b0;
+      wipe_late_q <= 1'b0;
+      cleared_q <= 1'b0;
+      keep_part_q <= 1'b0;
+      keep_mask_q <= 1'b0;
+      keep_flag_q <= 1'b0;
     end else begin
       en_q <= en_i;
       clear_q <= err_clear_i;
@@ -359,6 +407,14 @@ module eul_lnk_lane
       flag_q <= flag_d;
       part_q <= part_d;
       err_cnt_q <= err_cnt_d;
+      wipe_q <= (time_i.rd0 && clear_now) || time_i.drop || wipe_late_q;
+      wipe_late_q <= time_i.drop;
+      cleared_q <= cleared_d;
+      if (time_i.rd0) begin
+        keep_part_q <= en_q && locked_q && !lock_new_q && !mask_q;
+        keep_mask_q <= mask_q || mask_new_q;
+        keep_flag_q <= flag_q;
+      end
     end
   end
 
@@ -369,7 +425,7 @@ module eul_lnk_lane
     if (!rst_ni) begin
       payload_q <= '0;
     end else begin
-      payload_q <= part_q ? buf_word[PayloadW-1:0] : '0;
+      payload_q <= part_now ? buf_word[PayloadW-1:0] : '0;
     end
   end
 
@@ -388,8 +444,9 @@ module eul_lnk_lane
   `EUL_ASSERT(SkewInRange, locked_q |-> skew_q <= 4'(MaxSkew))
   `EUL_ASSERT(TentativeOnlyInHunt, tentative_q |-> !locked_q && busy_q && idx_q == 4'd1)
   `EUL_ASSERT(LockedFramesRun, locked_q |-> busy_q)
+  `EUL_ASSERT(DrainOnlyAfterDrop, drain_q |-> !locked_q && busy_q)
   `EUL_ASSERT(IdxInRange, idx_q <= LastIdx)
-  `EUL_ASSERT(ErrorOnlyWhenLocked, frame_err_q |-> $past(locked_q))
+  `EUL_ASSERT(ErrorOnlyWhenLocked, frame_err_q |-> $past(locked_q || drain_q))
   `EUL_ASSERT(LockNewOnlyLocked, lock_new_q |-> locked_q && skew_q <= LastEarlyLock)
 
 endmodule

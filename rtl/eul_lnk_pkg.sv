@@ -19,6 +19,7 @@ package eul_lnk_pkg;
   // after it was registered
   typedef struct packed {
     logic aligned;
+    logic marker;
     logic [PhaseW-1:0] phase;
     logic rd0;
     logic drop;

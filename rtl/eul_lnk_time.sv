@@ -50,6 +50,7 @@ module eul_lnk_time
       time_d.aligned = 1'b1;
     end
 
+    time_d.marker = xing_i.start && xing_i.tag.first;
     time_d.cnt_clear = cnt_clear_i;
     time_d.waddr = time_q.waddr + 1'b1;
     time_d.rbase = time_d.waddr + ReadOffset;
