@@ -32,11 +32,10 @@ module eul_lnk
 
   for (genvar g = 0; g < NumGroups; g++) begin : gen_time
     eul_lnk_time u_time (
-        .clk_i      (clk_i),
-        .rst_ni     (rst_ni),
-        .xing_i     (xing_i),
-        .cnt_clear_i(cnt_clear_i),
-        .time_o     (lane_time[g])
+        .clk_i (clk_i),
+        .rst_ni(rst_ni),
+        .xing_i(xing_i),
+        .time_o(lane_time[g])
     );
   end
 
@@ -55,6 +54,7 @@ module eul_lnk
         .time_i      (lane_time[l/GroupSize]),
         .en_i        (lane_en_i[l]),
         .err_clear_i (lane_err_clr_i[l]),
+        .cnt_clear_i (cnt_clear_i),
         .payload_o   (payload[l]),
         .err_o       (frame_err[l]),
         .err_parity_o(frame_err_parity[l]),

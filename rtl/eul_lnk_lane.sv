@@ -14,6 +14,7 @@ module eul_lnk_lane
     // verilator lint_on UNUSEDSIGNAL
     input  logic         en_i,
     input  logic         err_clear_i,
+    input  logic         cnt_clear_i,
     output payload_t     payload_o,
     output logic         err_o,
     output logic         err_parity_o,
@@ -374,8 +375,10 @@ module eul_lnk_lane
       flag_d = 1'b0;
     end
 
+    // the clear pulse is used as it comes so that the counts read zero two
+    // cycles after the write, as the other counters do
     err_cnt_d = err_cnt_q;
-    if (time_i.cnt_clear) begin
+    if (cnt_clear_i) begin
       err_cnt_d = '0;
     end else if (frame_err_q && (err_cnt_q != ErrCntMax)) begin
       err_cnt_d = err_cnt_q + 1'b1;

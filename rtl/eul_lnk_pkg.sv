@@ -23,7 +23,6 @@ package eul_lnk_pkg;
     logic [PhaseW-1:0] phase;
     logic rd0;
     logic drop;
-    logic cnt_clear;
     logic [BufAddrW-1:0] waddr;
     logic [BufAddrW-1:0] rbase;
     lnk_xing_t [NumHist-1:0] xing;

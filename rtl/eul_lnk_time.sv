@@ -7,7 +7,6 @@ module eul_lnk_time
     input  logic      clk_i,
     input  logic      rst_ni,
     input  xing_t     xing_i,
-    input  logic      cnt_clear_i,
     output lnk_time_t time_o
 );
 
@@ -51,9 +50,8 @@ module eul_lnk_time
     end
 
     time_d.marker = xing_i.start && xing_i.tag.first;
-    time_d.cnt_clear = cnt_clear_i;
-    time_d.waddr = time_q.waddr + 1'b1;
-    time_d.rbase = time_d.waddr + ReadOffset;
+    time_d.waddr  = time_q.waddr + 1'b1;
+    time_d.rbase  = time_d.waddr + ReadOffset;
   end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
