@@ -14,8 +14,8 @@ module eul_trk
     output eg_cat_list_t       eg_cat_o
 );
 
-  // the tracks of crossing n are still being stored XingLag crossings later,
-  // when its sorted list arrives
+  // crossing n+XingLag is being stored when the list of crossing n arrives, and the
+  // ring also holds crossing n+XingLag+1, which is written during the replay
   localparam int unsigned ListDelay = TEgSorted - TLnkRow;
   localparam int unsigned XingLag = ListDelay / CyclesPerXing;
   localparam int unsigned RowAtList = ListDelay % CyclesPerXing;
@@ -181,7 +181,7 @@ module eul_trk
     end
   end
 
-  // row stream through the window stage: valid for ten cycles from the list
+  // replayed row, valid for ten cycles from the list
   logic row_vld_q;
   row_t row_q;
 

@@ -238,6 +238,8 @@ module tb_gdl;
     sums.valid <= 1'b0;
     // prescale clear between the prescale steps of two crossings
     ps_clear <= (e == T0 + 10 * ClearXing + 90);
+    // copies once the old bank has drained, at two phases of the table reads
+    copy <= (e == T0 + 10 * XingsA + 100) || (e == T0 + 10 * (XingsA + XingsB) + 173);
     n = xing_at(e, TMuSorted);
     if (n >= 0) begin
       mu.valid <= 1'b1;
@@ -303,9 +305,7 @@ module tb_gdl;
   initial begin
     logic [31:0] rd;
     int clear_wait;
-    int copy_wait;
     req = '0;
-    copy = 1'b0;
     ps_clear = 1'b0;
     cfg = '0;
     for (int a = 0; a < 64; a++) acc[a] = 0;
@@ -389,16 +389,8 @@ module tb_gdl;
 
     if (cyc > T0) fail("setup", "table load ran into the crossings");
     // bank 1 becomes active, copy it into bank 0 once bank 0 has drained
-    while (cyc < T0 + 10 * XingsA + 100) @(posedge clk);
-    copy <= 1'b1;
-    @(posedge clk);
-    copy <= 1'b0;
-    copy_wait = 0;
-    while (!copy_done && copy_wait < 40) begin
-      @(posedge clk);
-      copy_wait++;
-    end
-    if (!copy_done) fail("copy", "copy never finished");
+    while (!copy_done && cyc < T0 + 10 * XingsA + 160) @(posedge clk);
+    if (!copy_done) fail("copy", "first copy never finished");
     cond_img[0] = cond_img[1];
     algo_img[0] = algo_img[1];
     for (int k = 0; k < 64; k++) begin
@@ -409,6 +401,18 @@ module tb_gdl;
     tbl_write(1'b0, 1024 + 2, 32'hFFFF_FFFF);
     tbl_write(1'b0, 1024 + 3, 32'd512);
     tbl_write(1'b0, 14, 32'h0000_0003);
+
+    // bank 0 is back, the second copy starts between the two tables' first rows
+    while (!copy_done && cyc < T0 + 10 * (XingsA + XingsB) + 240) @(posedge clk);
+    if (!copy_done) fail("copy", "second copy never finished");
+    cond_img[1] = cond_img[0];
+    algo_img[1] = algo_img[0];
+    for (int k = 0; k < 64; k++) begin
+      tbl_check("copy", 1'b1, $urandom_range(0, 255));
+      tbl_check("copy", 1'b1, 1024 + $urandom_range(0, 255));
+    end
+    tbl_check("copy", 1'b1, 1024 + 3);
+    tbl_check("copy", 1'b1, 14);
     if (!case_fail.exists("copy")) $display("TEST copy PASS");
 
     while (cyc < T0 + 10 * NumXings + 100) @(posedge clk);
