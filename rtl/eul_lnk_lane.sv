@@ -325,6 +325,7 @@ module eul_lnk_lane
   logic keep_part_q, keep_mask_q, keep_flag_q;
   logic clear_lost;
   logic part_now;
+  logic status_cleared;
   logic [LaneErrCntW-1:0] err_cnt_q, err_cnt_d;
 
   assign clear_now  = clear_pend_q || clear_q;
@@ -436,11 +437,13 @@ module eul_lnk_lane
   assign err_o = frame_err_q;
   assign err_parity_o = err_parity_q;
   assign locked_o = locked_q;
+  // a clear shows in the cycle of its word-0 read
+  assign status_cleared = time_i.rd0 && clear_now;
   assign status_o = '{
           skew: skew_q,
           locked: locked_q,
-          masked: mask_q || mask_new_q,
-          error: flag_q,
+          masked: (mask_q || mask_new_q) && !status_cleared,
+          error: flag_q && !status_cleared,
           err_cnt: err_cnt_q
       };
 
