@@ -196,6 +196,7 @@ module eul_egc
         .inner_i   (blk_inner),
         .had_mult_i(ctl_q[2].had_mult),
         .iso_frac_i(ctl_q[4].iso_frac),
+        .valid_i   (ctl_q[5].hdr.valid),
         .pass_o    (pass[j]),
         .ring_o    (ring[j]),
         .col_o     (col[j]),
@@ -233,8 +234,19 @@ module eul_egc
       (row_i.hdr.row) + row_t'(1)) && (row_i.hdr.tag == $past(row_i.hdr.tag)))
   `EUL_ASSERT(RowInRange, row_i.hdr.valid |-> 32'(row_i.hdr.row) < NumRows)
 
-  // each row leaves exactly Latency cycles after it arrived
-  `EUL_ASSERT(RowLatency, row_o.hdr.valid || $past(row_i.hdr.valid, Latency) |-> row_o.hdr == $past
-                          (row_i.hdr, Latency))
+  // each row leaves exactly Latency cycles after it arrived, checked once the pipeline is past reset
+`ifndef SYNTHESIS
+  logic [3:0] warm_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      warm_q <= '0;
+    end else if (warm_q != 4'(Latency)) begin
+      warm_q <= warm_q + 4'd1;
+    end
+  end
+
+  `EUL_ASSERT(RowLatency, (warm_q == 4'(Latency)) |-> (row_o.hdr == $past(row_i.hdr, Latency)))
+`endif
 
 endmodule

@@ -19,6 +19,8 @@ module eul_egc_blk
     input  logic [      8:0]                           had_mult_i,
     // stage 5 constant
     input  logic [      7:0]                           iso_frac_i,
+    // row valid at stage 6, for checks only
+    input  logic                                       valid_i,
     // result, stage 7
     output logic                                       pass_o,
     output logic                                       ring_o,
@@ -222,6 +224,6 @@ module eul_egc_blk
 
   `EUL_ASSERT(OneSeedPerBlock, $onehot0(seed_i))
   `EUL_ASSERT(OneWindow, $onehot(win))
-  `EUL_ASSERT(IsolationNotNegative, seed_q[5] |-> !iso_d[SumW])
+  `EUL_ASSERT(IsolationNotNegative, valid_i && seed_q[5] |-> !iso_d[SumW])
 
 endmodule

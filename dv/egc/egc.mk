@@ -5,7 +5,7 @@ EGC_SEED ?= 1
 $(EGC_BUILD)/Veul_egc: $(EGC_RTL) rtl/eul_assert.svh dv/egc/egc_tb.cpp dv/egc/egc.mk \
     dv/model/eul_model.h dv/model/eul_calc.cpp
 	@mkdir -p $(EGC_BUILD)
-	verilator --cc --exe --build -j 4 --assert -Wno-fatal -Irtl rtl/eul_lint.vlt \
+	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal -Irtl rtl/eul_lint.vlt \
 	  --top-module eul_egc -Mdir $(EGC_BUILD) -o Veul_egc \
 	  -CFLAGS "-O1 -std=c++17 -I$(abspath dv/model) -DEGC_SEED=$(EGC_SEED)" \
 	  $(EGC_RTL) $(abspath dv/egc/egc_tb.cpp) $(abspath dv/model/eul_calc.cpp) \

@@ -12,7 +12,7 @@ srt_word = $(word $(2),$(SRT_PARAMS_$(1)))
 define SRT_BUILD_RULE
 $(SRT_BUILD)/$(1)/Vsrt_$(1): $(SRT_RTL) rtl/eul_assert.svh dv/srt/srt_tb.cpp dv/srt/srt.mk
 	@mkdir -p $(SRT_BUILD)
-	verilator --cc --exe --build -j 4 --assert -Wno-fatal -Irtl rtl/eul_lint.vlt \
+	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal -Irtl rtl/eul_lint.vlt \
 	  --top-module eul_srt --prefix Vsrt_$(1) -Mdir $(SRT_BUILD)/$(1) -o Vsrt_$(1) \
 	  -GNumIn=$(call srt_word,$(1),2) -GNumOut=$(call srt_word,$(1),3) \
 	  -GNumInRows=$(call srt_word,$(1),4) -GItemW=$(call srt_word,$(1),5) \
