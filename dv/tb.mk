@@ -16,14 +16,21 @@ REGRESS_JOBS    ?= 2
 
 harness: $(HARNESS_BIN)
 
-# one Verilator build of eul_top for every test, clocked from C++
-$(HARNESS_BIN): rtl/eul.f $(HARNESS_RTL) $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC) dv/tb.mk
+# the Verilated design is a library of its own, so a harness change relinks only
+HARNESS_LIB := $(HARNESS_DIR)/obj/Vdut__ALL.a
+VERILATOR_ROOT_DIR = $(shell verilator --getenv VERILATOR_ROOT)
+
+$(HARNESS_LIB): rtl/eul.f $(HARNESS_RTL) dv/tb.mk
 	@mkdir -p $(HARNESS_DIR)
-	verilator --cc --exe --build -j $(HARNESS_JOBS) --no-timing --assert \
+	verilator --cc --build -j $(HARNESS_JOBS) --no-timing --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module eul_top --prefix Vdut -Mdir $(HARNESS_DIR)/obj -o ../Vtb \
-	  -f rtl/eul.f -CFLAGS "$(HARNESS_CFLAGS)" \
-	  $(abspath $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_MODEL_SRC))
+	  --top-module eul_top --prefix Vdut -Mdir $(HARNESS_DIR)/obj -f rtl/eul.f
+
+$(HARNESS_BIN): $(HARNESS_LIB) $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC)
+	g++ $(HARNESS_CFLAGS) -I$(HARNESS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
+	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_MODEL_SRC) \
+	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp \
+	  $(HARNESS_LIB) -lpthread
 
 # the same harness around a second model instance, for work on the harness alone
 harness-self: $(HARNESS_SELF)

@@ -38,6 +38,8 @@ class Dut {
   virtual void edge(const DutIn& in) = 0;
   virtual const DutOut& out() const = 0;
   virtual const char* kind() const = 0;
+  // assertion failures inside the design so far
+  virtual int assertion_failures() const { return 0; }
   virtual void finish() {}
 };
 

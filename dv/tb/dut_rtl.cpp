@@ -23,10 +23,19 @@ class RtlDut : public Dut {
         seed_arg_ = "+verilator+seed+" + std::to_string(2 * std::strtoull(argv[i] + 6, nullptr, 0) + 1);
     if (!seed_arg_.empty()) args.push_back(seed_arg_.c_str());
     context_->commandArgs(static_cast<int>(args.size()), args.data());
+    // an assertion failure is counted and reported by the harness, so the
+    // run goes on and shows what follows from it
+    context_->errorLimit(1 << 30);
     top_.reset(new Vdut(context_.get(), "eul_top"));
+    // a falling rst_ni at time zero, because an initial low level is no
+    // edge to the asynchronous reset of the flops
     top_->clk_i = 0;
+    top_->rst_ni = 1;
+    top_->eval();
+    context_->timeInc(1);
     top_->rst_ni = 0;
     top_->eval();
+    context_->timeInc(1);
   }
 
   ~RtlDut() override { finish(); }
@@ -67,6 +76,7 @@ class RtlDut : public Dut {
 
   const DutOut& out() const override { return out_; }
   const char* kind() const override { return "rtl"; }
+  int assertion_failures() const override { return context_->errorCount(); }
 
   void finish() override {
     if (top_ && !finished_) {

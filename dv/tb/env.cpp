@@ -101,7 +101,8 @@ void Env::reset(int low_cycles) {
   set_reset(true);
   run(low_cycles);
   set_reset(false);
-  run(1);
+  // the block samples its inputs two edges after rst_ni is first seen high
+  run(2);
 }
 
 void Env::orbit_pulse(uint64_t edge, int hold) { orbit_pulses_.push_back({edge, edge + hold}); }
@@ -299,6 +300,11 @@ void Env::step() {
 
   dut_->edge(in);
   out_ = dut_->out();
+  int failures = dut_->assertion_failures();
+  if (failures != assertion_failures_) {
+    if (!first_assertion_) first_assertion_ = e;
+    assertion_failures_ = failures;
+  }
   if (apb_.busy && !apb_.access) {
     apb_.access = true;
     apb_.result.setup = e;

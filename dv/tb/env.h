@@ -144,6 +144,8 @@ class Env {
   }
   void note(const std::string& text);
   int errors() const { return errors_; }
+  int assertion_failures() const { return assertion_failures_; }
+  uint64_t first_assertion() const { return first_assertion_; }
   std::string where(uint64_t crossing) const;
 
  private:
@@ -165,6 +167,8 @@ class Env {
   uint64_t now_ = 0;
   uint64_t t0_ = 3;
   int errors_ = 0;
+  int assertion_failures_ = 0;
+  uint64_t first_assertion_ = 0;
 
   bool rst_low_ = true;
   uint64_t release_ = 0;

@@ -58,7 +58,8 @@ int main(int argc, char** argv) {
 
   std::string reason;
   int errors = 0;
-  uint64_t cycles = 0, decisions = 0, records = 0, checked = 0;
+  uint64_t cycles = 0, decisions = 0, records = 0, checked = 0, first_assertion = 0;
+  int assertions = 0;
   std::string dut_kind;
   try {
     Env env(opt, make_dut(argc, argv));
@@ -73,14 +74,19 @@ int main(int argc, char** argv) {
     decisions = env.decisions.size();
     records = env.records.size();
     checked = env.local_max_checked;
+    assertions = env.assertion_failures();
+    first_assertion = env.first_assertion();
   } catch (const std::exception& e) {
     reason = std::string("exception: ") + e.what();
   }
 
-  bool pass = reason.empty() && errors == 0;
+  bool pass = reason.empty() && errors == 0 && assertions == 0;
+  if (assertions && reason.empty())
+    reason = std::to_string(assertions) + " assertion failures in the design, the first at cycle " +
+             std::to_string(first_assertion);
   std::printf("%s %s/%" PRIu64 " dut=%s cycles=%" PRIu64 " decisions=%" PRIu64 " records=%" PRIu64
-              " crossings_checked=%" PRIu64 " mismatches=%d%s%s\n",
+              " crossings_checked=%" PRIu64 " mismatches=%d assertions=%d%s%s\n",
               pass ? "PASS" : "FAIL", opt.test.c_str(), opt.seed, dut_kind.c_str(), cycles, decisions, records, checked,
-              errors, reason.empty() ? "" : " reason=", reason.c_str());
+              errors, assertions, reason.empty() ? "" : " reason=", reason.c_str());
   return pass ? 0 : 1;
 }

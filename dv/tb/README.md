@@ -1,0 +1,104 @@
+# Top-level testbench
+
+The top-level testbench is a C++ harness around one Verilator build of
+`eul_top`, clocked from C++ without `--timing`. The build uses `--assert`,
+`--x-assign unique` and `--x-initial unique`, and every run adds
+`+verilator+rand+reset+2` and a Verilator seed taken from `+seed`, so each
+test starts from a random initial state that its seed reproduces.
+
+Every rising edge, the harness drives the inputs, steps the reference model
+(`dv/model`) with exactly those pins, completes any APB access or stream beat
+that the edge finishes, and then clocks the design. Outputs read after edge
+`t` are taken as sampled at edge `t + 1`, which is the convention of the
+interface specification for registered outputs.
+
+## Running
+
+| Command | Action |
+| --- | --- |
+| `make harness` | builds `build/harness/Vtb` |
+| `build/harness/Vtb +test=NAME +seed=N` | runs one test; `+verbose` prints markers and resyncs |
+| `build/harness/Vtb +list` | lists the tests |
+| `make test` | runs `dv/tests/cases/regression.txt` and every unit target `test-<x>` |
+| `make tb-selfrun` | runs the regression list with a second model instance in place of the design |
+
+Each run ends with one line, `PASS` or `FAIL`, with the test, the seed and
+the counts of cycles, decisions, records and crossings checked. A mismatch
+is printed as `MISMATCH test=... seed=... cycle=... crossing=... field=...
+expected=... got=...`, where the crossing is counted from the last reset.
+`make test` prints one line per test and seed, the known failures from
+`dv/tests/known_failing.txt`, and the closing line `N passed, N failed`. A
+build failure, a crash, a time-out or a missing binary counts as a failure.
+
+The self-run checks the harness only. Its stand-in completes APB accesses at
+the setup edge, one cycle early, so time-varying fields of `STATUS` can
+differ there.
+
+## Components
+
+| File | Contents |
+| --- | --- |
+| `lanes.cpp` | frame builder: start flag, crossing number, CRC-16-CCITT, fault injection |
+| `gen.cpp` | seeded generators of showers, jets, pile-up, tracks and muons |
+| `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds and jets |
+| `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
+| `tests.cpp` | the named tests |
+| `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
+| `regress.py` | the regression runner behind `make test` |
+
+## Checks on every crossing
+
+The scoreboard compares every decision (cycle, accept, crossing number and
+algorithm bits) and every record beat with the model. Besides, the harness
+checks on its own:
+
+* exactly one decision per crossing, L = 96 cycles after the strobe that
+  started it, with the crossing number the harness expects;
+* no accept in a crossing that the specification guards (after reset or a
+  resync, up to and including the marker crossing that ends the guard);
+* every accept yields one record, in order, whose crossing number, algorithm
+  bits and event number match the accept; no accept with six records held,
+  with `daq_busy_i` high, or beyond a configured trigger rule;
+* the stream holds `m_axis_tvalid_o`, data and last stable until a transfer;
+* the lane payloads seen by the model, the tower ET after decode, gain, masks
+  and pile-up subtraction, and the ring occupancies match an independent
+  computation from the generated grid;
+* every e/gamma and jet local maximum found by a brute-force search over the
+  generated grid is reported exactly once, and nothing else is;
+* ET equals the harness sum, and Ex and Ey are within `1 + ET/131072` of a
+  double-precision sum;
+* register accesses complete with no wait state, and table accesses within
+  32 cycles of their setup phase;
+* a run that stops producing decisions is failed by a cycle watchdog.
+
+The brute-force checks take the set of calorimeter lanes that take part in a
+crossing from the model, because lane locking and masking are not repeated
+in the harness.
+
+Read data is compared under the mask that the model returns with each
+access, which clears the bits whose value at that cycle the specification
+leaves open (for example `STATUS` swap pending near the end of a copy, and
+tables clearing after reset). When the model marks the error response itself
+as open, `pslverr_o` is not compared.
+
+## Tests
+
+| Test | Stimulus and extra checks |
+| --- | --- |
+| `smoke` | small menu, mixed traffic, records out, lanes locked |
+| `skew_sweep` | every lane kind at skews 0 to 12 at start-up; `LANE_STAT` skew and lock per lane |
+| `lane_errors` | CRC error, crossing-number slip, missing start, valid drop on one lane of each kind; only that lane flagged and masked from the next crossing, cleared again through `LANE_ERR` |
+| `r11_track_crc` | CRC error on a track lane, then photons at ring 0 next to the phi seam, all category 0 in the records |
+| `r4_startup_resync` | reset released and resync taken at every phase, skews 0 to 12; resync at and before a marker keeps trigger-enable low for that orbit |
+| `r3_marker_phase` | marker at every phase and held for 12 cycles; lanes stay locked, `MARKER_OFF` set off the strobe |
+| `false_lock` | start bit forced in a word of the frame before the marker's; lanes lock, never masked |
+| `continuous_lock` | frames sent across the first marker with skews 10 to 12; all lanes locked 20 crossings later |
+| `cal_tables` | table write in the first cycle after reset; random gains, codes, masks, pile-up and occupancy; every calorimeter table word read back under traffic |
+| `eg_efficiency` | showers at twice the seed threshold with 10% pile-up; at least 95% found with the right category, misses listed |
+| `eg_corners` | equal towers across the seam, rings 0 and 19, seeds either side of a ring-pair boundary, 80 tracks in one window |
+| `jets` | equal jets apart in phi, in eta and across the seam; 100, 1, 100 deposits; eta edges; MET2 and MHT2 exactly at a threshold, against the generator |
+| `muons` | duplicates at every lane boundary, grid edges, deposits next to muons |
+| `menus` | count, sum, true and reserved conditions, truth tables with vetoes, prescales with exact counts, masks, rules |
+| `daq` | 50% and random `tready`, long stalls, six records held, `daq_busy_i` windows |
+| `swap` | two swaps with one field changed between them, marker at a random phase, errors while a swap is pending |
+| `reset` | register reset values, `PSLVERR` on unmapped and read-only addresses, reset in mid-traffic and activity in the first cycle after it |
