@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <deque>
 #include <functional>
 #include <memory>
@@ -80,7 +82,7 @@ struct Expected {
 
 class Bench {
  public:
-  Bench() : ctx_(new VerilatedContext), dut_(new Veul_egc(ctx_.get())) {
+  explicit Bench(uint64_t seed) : ctx_(new VerilatedContext), dut_(new Veul_egc(ctx_.get())), rng_(seed) {
     ctx_->fatalOnError(false);
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
@@ -219,7 +221,7 @@ class Bench {
 
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<Veul_egc> dut_;
-  std::mt19937_64 rng_{EGC_SEED};
+  std::mt19937_64 rng_;
   uint64_t edge_ = 0;
   std::deque<Expected> expected_;
   std::array<EgcConfig, 2> bank_cfg_{};
@@ -289,7 +291,10 @@ EgcConfig random_cfg(Gen& gen) {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  Bench bench;
+  uint64_t seed = 1;
+  const char* arg = Verilated::commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = std::strtoull(arg + std::strlen("+seed="), nullptr, 10);
+  Bench bench(seed);
   Gen gen{bench.rng()};
   int failed = 0;
 

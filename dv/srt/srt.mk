@@ -20,7 +20,7 @@ $(SRT_BUILD)/$(1)/Vsrt_$(1): $(SRT_RTL) rtl/eul_assert.svh dv/srt/srt_tb.cpp dv/
 	  -CFLAGS "-O1 -DSRT_HEADER='\"Vsrt_$(1).h\"' -DSRT_TOP=Vsrt_$(1) -DSRT_NAME='\"srt_$(1)\"' \
 	    -DSRT_NUM_IN=$(call srt_word,$(1),2) -DSRT_NUM_OUT=$(call srt_word,$(1),3) \
 	    -DSRT_NUM_ROWS=$(call srt_word,$(1),4) -DSRT_ITEM_W=$(call srt_word,$(1),5) \
-	    -DSRT_KEY_W=$(call srt_word,$(1),6) -DSRT_OUT_CYCLE=$(call srt_word,$(1),7) -DSRT_SEED=$(SRT_SEED)" \
+	    -DSRT_KEY_W=$(call srt_word,$(1),6) -DSRT_OUT_CYCLE=$(call srt_word,$(1),7)" \
 	  $(SRT_RTL) $(abspath dv/srt/srt_tb.cpp) > $(SRT_BUILD)/$(1).build.log 2>&1 \
 	  || (cat $(SRT_BUILD)/$(1).build.log; exit 1)
 endef
@@ -31,4 +31,4 @@ $(foreach c,$(SRT_CONFIGS),$(eval $(call SRT_BUILD_RULE,$(c))))
 
 .PHONY: test-srt
 test-srt: $(foreach c,$(SRT_CONFIGS),$(SRT_BUILD)/$(c)/Vsrt_$(c))
-	@status=0; for c in $(SRT_CONFIGS); do $(SRT_BUILD)/$$c/Vsrt_$$c || status=1; done; exit $$status
+	@status=0; for c in $(SRT_CONFIGS); do $(SRT_BUILD)/$$c/Vsrt_$$c +seed=$(SRT_SEED) || status=1; done; exit $$status

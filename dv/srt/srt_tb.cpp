@@ -1,6 +1,8 @@
 #include <algorithm>
 #include <cstdint>
 #include <cstdio>
+#include <cstdlib>
+#include <cstring>
 #include <memory>
 #include <random>
 #include <string>
@@ -86,7 +88,7 @@ enum class Shape { kFull, kEqual, kEmpty, kRandom, kExtreme, kSingle, kRowMix };
 
 class Bench {
  public:
-  Bench() : ctx_(new VerilatedContext), dut_(new SRT_TOP(ctx_.get())) {
+  explicit Bench(uint64_t seed) : ctx_(new VerilatedContext), dut_(new SRT_TOP(ctx_.get())), rng_(seed) {
     ctx_->fatalOnError(false);
     dut_->clk_i = 0;
     dut_->rst_ni = 0;
@@ -266,7 +268,7 @@ class Bench {
 
   std::unique_ptr<VerilatedContext> ctx_;
   std::unique_ptr<SRT_TOP> dut_;
-  std::mt19937_64 rng_{SRT_SEED};
+  std::mt19937_64 rng_;
   uint64_t edge_ = 0;
   std::vector<Crossing> xs_;
   std::vector<const Crossing*> pending_;
@@ -280,7 +282,10 @@ class Bench {
 
 int main(int argc, char** argv) {
   Verilated::commandArgs(argc, argv);
-  Bench bench;
+  uint64_t seed = 1;
+  const char* arg = Verilated::commandArgsPlusMatch("seed=");
+  if (arg && *arg) seed = std::strtoull(arg + std::strlen("+seed="), nullptr, 10);
+  Bench bench(seed);
   int failed = 0;
 
   struct Case {
