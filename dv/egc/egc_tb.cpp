@@ -108,7 +108,7 @@ class Bench {
 
   const EgcConfig& bank_cfg(int b) const { return bank_cfg_[b]; }
 
-  // runs the crossings; gap(n) idle cycles follow crossing n
+  // runs the crossings with gap(n) idle cycles after crossing n
   std::string run(std::vector<Crossing>& xs, const std::function<int(size_t)>& gap) {
     err_.clear();
     expected_.clear();
