@@ -381,12 +381,25 @@ module eul_gdl
     end
   end
 
+`ifndef SYNTHESIS
+  // cycles since reset, so that the history checks never look back into it
+  int unsigned settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 0;
+    end else if (settled_q <= AlgoLatency) begin
+      settled_q <= settled_q + 1;
+    end
+  end
+`endif
+
   // input streams
   for (genvar k = 1; k < CyclesPerXing; k++) begin : g_spacing
-    `EUL_ASSERT(EgSpacing, eg_i.valid |-> !$past(eg_i.valid, k))
-    `EUL_ASSERT(JetSpacing, jet_i.valid |-> !$past(jet_i.valid, k))
-    `EUL_ASSERT(MuSpacing, mu_i.valid |-> !$past(mu_i.valid, k))
-    `EUL_ASSERT(SumsSpacing, sums_i.valid |-> !$past(sums_i.valid, k))
+    `EUL_ASSERT(EgSpacing, settled_q > k && eg_i.valid |-> !$past(eg_i.valid, k))
+    `EUL_ASSERT(JetSpacing, settled_q > k && jet_i.valid |-> !$past(jet_i.valid, k))
+    `EUL_ASSERT(MuSpacing, settled_q > k && mu_i.valid |-> !$past(mu_i.valid, k))
+    `EUL_ASSERT(SumsSpacing, settled_q > k && sums_i.valid |-> !$past(sums_i.valid, k))
   end
 
   // held lists belong to the crossing of the e/gamma list
@@ -396,11 +409,13 @@ module eul_gdl
   `EUL_ASSERT(EgAfterSums, eg_i.valid |-> !sums_i.valid && !jet_i.valid && !mu_i.valid)
 
   // schedule of the outputs
-  `EUL_ASSERT(VectorLatency, tvec_o.valid == $past(eg_i.valid))
+  `EUL_ASSERT(VectorLatency, settled_q > 1 |-> tvec_o.valid == $past(eg_i.valid))
   // verilator lint_off TICKCOUNT
   // a long $past is fine in a simulation-only check
-  `EUL_ASSERT(AlgoOnSchedule, algo_o.valid == $past(eg_i.valid, AlgoLatency))
-  `EUL_ASSERT(AlgoTag, algo_o.valid |-> algo_o.tag == $past(eg_i.tag, AlgoLatency))
+  `EUL_ASSERT(AlgoOnSchedule, settled_q > AlgoLatency |-> algo_o.valid == $past(eg_i.valid,
+                                                                                AlgoLatency))
+  `EUL_ASSERT(AlgoTag, settled_q > AlgoLatency && algo_o.valid |-> algo_o.tag == $past
+                       (eg_i.tag, AlgoLatency))
   // verilator lint_on TICKCOUNT
 
   // table rows of a crossing are read in order, one per cycle

@@ -361,26 +361,40 @@ module eul_trk
     end
   end
 
+`ifndef SYNTHESIS
+  // cycles since reset, so that the history checks never look back into it
+  int unsigned settled_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      settled_q <= 0;
+    end else if (settled_q <= Latency) begin
+      settled_q <= settled_q + 1;
+    end
+  end
+`endif
+
   // row stream and schedule checks
-  `EUL_ASSERT(LnkRowStart, lnk_row_i.hdr.valid && !$past(lnk_row_i.hdr.valid)
+  `EUL_ASSERT(LnkRowStart, settled_q > 1 && lnk_row_i.hdr.valid && !$past(lnk_row_i.hdr.valid)
                            |-> lnk_row_i.hdr.row == row_t'(0))
   `EUL_ASSERT(LnkRowNext,
-              $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
+              settled_q > 1 && $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
               != row_t'(FrameWords - 1) |-> lnk_row_i.hdr.valid && lnk_row_i.hdr.row == $past
               (lnk_row_i.hdr.row) + row_t'(1) && lnk_row_i.hdr.tag == $past(lnk_row_i.hdr.tag))
   `EUL_ASSERT(LnkRowWrap,
-              $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
+              settled_q > 1 && $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
               == row_t'(FrameWords - 1) && lnk_row_i.hdr.valid |-> lnk_row_i.hdr.row == row_t'(0))
   `EUL_ASSERT(ListWithRows,
               eg_list_i.valid |-> lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(RowAtList))
   `EUL_ASSERT(ListTagMatch, eg_list_i.valid |-> slot_tag_q[rslot] == eg_list_i.tag)
   // verilator lint_off TICKCOUNT
   // a long $past is fine in a simulation-only check
-  `EUL_ASSERT(CatLatency, eg_cat_o.valid == $past(eg_list_i.valid, Latency))
-  `EUL_ASSERT(CatTag, eg_cat_o.valid |-> eg_cat_o.tag == $past(eg_list_i.tag, Latency))
+  `EUL_ASSERT(CatLatency, settled_q > Latency |-> eg_cat_o.valid == $past(eg_list_i.valid, Latency))
+  `EUL_ASSERT(CatTag, settled_q > Latency && eg_cat_o.valid |-> eg_cat_o.tag == $past
+                      (eg_list_i.tag, Latency))
   // verilator lint_on TICKCOUNT
   for (genvar k = 1; k < CyclesPerXing; k++) begin : g_list_spacing
-    `EUL_ASSERT(ListSpacing, eg_list_i.valid |-> !$past(eg_list_i.valid, k))
+    `EUL_ASSERT(ListSpacing, settled_q > k && eg_list_i.valid |-> !$past(eg_list_i.valid, k))
   end
   `EUL_ASSERT(ReplayRows, vld_q[0] |-> row_vld_q && row_q == row_t'(0))
 
