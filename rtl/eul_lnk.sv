@@ -165,12 +165,25 @@ module eul_lnk
 
   assign lane_err_o = lane_err_q;
 
+`ifndef SYNTHESIS
+  // the latency assertions look back no further than the reset
+  logic [4:0] since_reset_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      since_reset_q <= '0;
+    end else if (!(&since_reset_q)) begin
+      since_reset_q <= since_reset_q + 1'b1;
+    end
+  end
+`endif
+
   // verilator lint_off TICKCOUNT
   // a tag held over the crossing latency, in simulation only
-  `EUL_ASSERT(RowLands, $past(xing_i.start, TLnkRow - 1)
+  `EUL_ASSERT(RowLands, since_reset_q >= 5'(TLnkRow) && $past(xing_i.start, TLnkRow - 1)
                         |-> row_o.hdr.valid && row_o.hdr.row == '0 && row_o.hdr.tag == $past
                         (xing_i.tag, TLnkRow - 1))
-  `EUL_ASSERT(LaneErrLands, $past(xing_i.start, TLaneErr - 1)
+  `EUL_ASSERT(LaneErrLands, since_reset_q >= 5'(TLaneErr) && $past(xing_i.start, TLaneErr - 1)
                             |-> lane_err_o.valid && lane_err_o.tag == $past
                             (xing_i.tag, TLaneErr - 1))
   // verilator lint_on TICKCOUNT
