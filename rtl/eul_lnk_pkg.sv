@@ -14,9 +14,8 @@ package eul_lnk_pkg;
     tag_t tag;
   } lnk_xing_t;
 
-  // timebase shared by a group of lanes; in cycle c the crossing view is
-  // that of cycle c-2, the cycle of the word the lane is checking a cycle
-  // after it was registered
+  // timebase shared by a group of lanes, showing in cycle c the crossings
+  // as of cycle c-2, the pin cycle of the word a lane checks in cycle c
   typedef struct packed {
     logic aligned;
     logic marker;
