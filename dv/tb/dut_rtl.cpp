@@ -17,7 +17,10 @@ class RtlDut : public Dut {
   RtlDut(int argc, char** argv) : context_(new VerilatedContext) {
     // random initial state unless the command line says otherwise
     std::vector<const char*> args(argv, argv + argc);
-    args.push_back("+verilator+rand+reset+2");
+    bool reset_given = false;
+    for (int i = 1; i < argc; ++i)
+      if (!std::strncmp(argv[i], "+verilator+rand+reset+", 22)) reset_given = true;
+    if (!reset_given) args.push_back("+verilator+rand+reset+2");
     for (int i = 1; i < argc; ++i)
       if (!std::strncmp(argv[i], "+seed=", 6))
         seed_arg_ = "+verilator+seed+" + std::to_string(2 * std::strtoull(argv[i] + 6, nullptr, 0) + 1);

@@ -185,6 +185,21 @@ void test_lane_errors(Env& env) {
     }
   };
 
+  int fault_records = 0;
+  env.on_record = [&](const RecordBeats& r, uint64_t n) {
+    uint64_t want_low = 0, want_high = 0;
+    auto it = fault_lane.find(n);
+    if (it != fault_lane.end()) {
+      ++fault_records;
+      if (it->second < 64)
+        want_low = 1ull << it->second;
+      else
+        want_high = 1ull << (it->second - 64);
+    }
+    env.expect((r[3] & 0xFFF) == want_high, n, "record lane errors of lanes 64 to 75", want_high, r[3] & 0xFFF);
+    env.expect(r[4] == want_low, n, "record lane errors of lanes 0 to 63", want_low, r[4]);
+  };
+
   for (int kind = 0; kind < kinds; ++kind)
     for (int lane : lanes) {
       FrameFault f;
@@ -218,6 +233,7 @@ void test_lane_errors(Env& env) {
     }
   env.run_crossings(10);
   env.finish();
+  env.expect(fault_records >= 1, 0, "records of crossings with a lane error", 1, fault_records);
 }
 
 // 4. r11_track_crc
@@ -953,6 +969,66 @@ void test_reset(Env& env) {
   env.finish();
 }
 
+// 17. soak: everything at once, at random times
+void test_soak(Env& env) {
+  random_skews(env, 0, 12);
+  env.generator = [&](Event& ev, uint64_t) { traffic(env, ev, 0.02 + 0.02 * env.gen.uniform(0, 5)); };
+  env.start([&] {
+    standard_thresholds(env);
+    small_menu(env);
+    env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(0)), (3u << 16) | 20u);
+  });
+  env.ready = Ready::random;
+  env.ready_p = 0.7;
+  for (int round = 0; round < 12; ++round) {
+    Gen& g = env.gen;
+    switch (g.uniform(0, 5)) {
+      case 0: {  // a lane error and its clear
+        int lane = static_cast<int>(g.uniform(0, kLanes - 1));
+        FrameFault f;
+        switch (g.uniform(0, 3)) {
+          case 0: f.crc = true; break;
+          case 1: f.slip = true; break;
+          case 2: f.no_start = true; break;
+          default: f.valid_drop = static_cast<int>(g.uniform(0, 9)); break;
+        }
+        env.faults[{env.grid_index(env.next_grid(env.now() + 20)), lane}] = f;
+        env.run_crossings(g.uniform(3, 20));
+        env.write(EUL_REG_LANE_ERR(EUL_LANE_WORD(lane)), EUL_LANE_BIT(lane));
+        break;
+      }
+      case 1:  // a marker at any phase
+        env.marker_next(static_cast<int>(g.uniform(0, 9)), static_cast<int>(g.uniform(1, 14)));
+        break;
+      case 2:  // a busy window
+      {
+        uint64_t from = env.now(), to = env.now() + g.uniform(10, 300);
+        env.busy = [from, to](uint64_t e) { return e >= from && e < to; };
+        break;
+      }
+      case 3:  // a stall
+      {
+        uint64_t from = env.now() + g.uniform(0, 50);
+        env.stalls.push_back({from, from + g.uniform(20, 400)});
+        break;
+      }
+      case 4:  // a configuration change through a swap
+        env.write(EUL_SHADOW(EUL_BANK_JET_THR), g.uniform(10, 60));
+        env.write(EUL_TBL_GDL_ALGO_WORD(EUL_GDL_ALGO_INDEX(0, EUL_GDL_ALGO_PRESCALE)), g.uniform(256, 2048));
+        env.write(EUL_REG_CTRL, EUL_CTRL_SWAP);
+        env.marker_next(static_cast<int>(g.uniform(0, 9)), 1);
+        break;
+      default:  // a resync and the marker that ends its guard
+        env.resync_pulse(env.now() + g.uniform(1, 10), 1);
+        env.run_crossings(3);
+        env.marker_next(static_cast<int>(g.uniform(0, 9)), 1);
+        break;
+    }
+    env.run_crossings(g.uniform(20, 80));
+  }
+  env.finish();
+}
+
 }  // namespace
 
 const std::vector<TestCase>& tests() {
@@ -974,6 +1050,7 @@ const std::vector<TestCase>& tests() {
       {"daq", test_daq},
       {"swap", test_swap},
       {"reset", test_reset},
+      {"soak", test_soak},
   };
   return list;
 }
