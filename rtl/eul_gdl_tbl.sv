@@ -30,6 +30,7 @@ module eul_gdl_tbl
 
   typedef enum logic [1:0] {
     AccIdle,
+    AccIssue,
     AccRead,
     AccResp
   } acc_state_e;
@@ -52,9 +53,10 @@ module eul_gdl_tbl
 
   assign clear_done_o = clear_done_q;
 
-  // word access, the row is read and then written back with one word replaced
+  // word access, registered first, then the row is read and written back with one word replaced
   acc_state_e acc_state_q;
   logic acc_start;
+  logic acc_issue;
   logic acc_bank_q;
   logic acc_we_q;
   logic [TblRowIdxW-1:0] acc_row_q;
@@ -67,6 +69,7 @@ module eul_gdl_tbl
   row_words_t acc_merged;
 
   assign acc_start = (acc_state_q == AccIdle) && acc_req_i && clear_done_q;
+  assign acc_issue = (acc_state_q == AccIssue);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -84,13 +87,16 @@ module eul_gdl_tbl
       unique case (acc_state_q)
         AccIdle: begin
           if (acc_start) begin
-            acc_state_q <= AccRead;
+            acc_state_q <= AccIssue;
             acc_bank_q  <= acc_bank_i;
             acc_we_q    <= acc_we_i;
             acc_row_q   <= acc_row_i;
             acc_col_q   <= acc_col_i;
             acc_wdata_q <= acc_wdata_i;
           end
+        end
+        AccIssue: begin
+          acc_state_q <= AccRead;
         end
         AccRead: begin
           acc_state_q <= AccResp;
@@ -219,9 +225,9 @@ module eul_gdl_tbl
     always_comb begin
       ram_re[b] = 1'b0;
       ram_raddr[b] = rd_row_i;
-      if (acc_start && (acc_bank_i == 1'(b))) begin
+      if (acc_issue && (acc_bank_q == 1'(b))) begin
         ram_re[b] = 1'b1;
-        ram_raddr[b] = acc_row_i;
+        ram_raddr[b] = acc_row_q;
       end else if (rd_en_i && (rd_bank_i == 1'(b))) begin
         ram_re[b] = 1'b1;
       end
@@ -255,7 +261,7 @@ module eul_gdl_tbl
   end
 
   // the pipeline reads the active bank and word accesses reach the shadow
-  `EUL_ASSERT(ReadPortFree, acc_start && rd_en_i |-> acc_bank_i != rd_bank_i)
+  `EUL_ASSERT(ReadPortFree, acc_issue && rd_en_i |-> acc_bank_q != rd_bank_i)
   `EUL_ASSERT(CopyNoAccess, copy_write |-> !acc_write)
   `EUL_ASSERT(ClearWords, clear_word_q == {NumWords{!clear_done_q}})
   `EUL_ASSERT(CopyWords, copy_word_q == {NumWords{copy_write}})
