@@ -12,7 +12,7 @@ HARNESS_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(C
 HARNESS_JOBS    ?= 4
 REGRESS_JOBS    ?= 2
 
-.PHONY: test harness harness-self tb-selfrun
+.PHONY: test harness harness-self tb-selfrun tb-corrupt
 
 harness: $(HARNESS_BIN)
 
@@ -44,3 +44,13 @@ tb-selfrun: $(HARNESS_SELF)
 
 test:
 	python3 dv/tb/regress.py --binary $(HARNESS_BIN) --jobs $(REGRESS_JOBS)
+
+# every deliberately corrupted observation must make the smoke test fail
+HARNESS_CORRUPT := algo accept xnum latency beat tlast prdata payload
+
+tb-corrupt: $(HARNESS_BIN)
+	@fail=0; for k in $(HARNESS_CORRUPT); do \
+	  if $(HARNESS_BIN) +test=smoke +seed=1 +tb_corrupt=$$k > $(HARNESS_DIR)/corrupt_$$k.log 2>&1; then \
+	    echo "FAIL corruption $$k was not detected"; fail=1; \
+	  else echo "PASS corruption $$k detected: $$(grep -m1 MISMATCH $(HARNESS_DIR)/corrupt_$$k.log | sed 's/.*field=//')"; fi; \
+	done; exit $$fail

@@ -300,6 +300,7 @@ void Env::step() {
 
   dut_->edge(in);
   out_ = dut_->out();
+  if (!opt.corrupt.empty() && !corrupted_) corrupt_output(e + 1);
   int failures = dut_->assertion_failures();
   if (failures != assertion_failures_) {
     if (!first_assertion_) first_assertion_ = e;
@@ -310,6 +311,29 @@ void Env::step() {
     apb_.result.setup = e;
   }
   ++now_;
+}
+
+// Self-check of the harness: one observation is altered after the first
+// accept, and the run must then fail.
+void Env::corrupt_output(uint64_t e) {
+  if (accepts_.empty() && records.empty()) return;
+  const std::string& kind = opt.corrupt;
+  if (kind == "algo" && out_.l1a_valid) out_.l1a_algo ^= 1ull << 5;
+  else if (kind == "accept" && out_.l1a_valid) out_.l1a_accept = !out_.l1a_accept;
+  else if (kind == "xnum" && out_.l1a_valid) out_.l1a_xnum ^= 1;
+  else if (kind == "latency" && out_.l1a_valid) out_.l1a_valid = false, out_.l1a_accept = false, out_.l1a_xnum = 0, out_.l1a_algo = 0;
+  else if (kind == "beat" && out_.tvalid) out_.tdata ^= 1ull << 40;
+  else if (kind == "tlast" && out_.tvalid && !out_.tlast) out_.tlast = true;
+  else if (kind == "prdata" && out_.pready && !out_.pslverr && apb_.busy && !apb_.write) out_.prdata ^= 1u << 3;
+  else if (kind == "payload") {
+    auto it = events.find(grid_index(e) > 2 ? grid_index(e) - 2 : 0);
+    if (it == events.end()) return;
+    it->second.em[7][9] ^= 0x10;
+  } else {
+    return;
+  }
+  corrupted_ = true;
+  note("corrupted " + kind);
 }
 
 void Env::run(uint64_t cycles) {

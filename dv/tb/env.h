@@ -27,6 +27,7 @@ struct Options {
   uint64_t seed = 1;
   bool verbose = false;
   int max_errors = 20;
+  std::string corrupt;   // harness self-check: corrupt one observation of this kind
 };
 
 enum class Ready { always, random, half, stalled };
@@ -161,6 +162,8 @@ class Env {
   void model_crossing(const eul::CrossingResult& x);
   void mirror_write(uint32_t addr, uint32_t data, uint8_t strb);
   void flush_in_flight();
+  void corrupt_output(uint64_t e);
+  bool corrupted_ = false;
 
   std::unique_ptr<Dut> dut_;
   DutOut out_;

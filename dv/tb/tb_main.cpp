@@ -42,6 +42,7 @@ int main(int argc, char** argv) {
   }
   if (plusarg(argc, argv, "seed", value)) opt.seed = std::strtoull(value.c_str(), nullptr, 0);
   opt.verbose = plusarg(argc, argv, "verbose", value);
+  if (plusarg(argc, argv, "tb_corrupt", value)) opt.corrupt = value;
 
   const TestCase* test = nullptr;
   for (auto& t : tests())
