@@ -115,9 +115,16 @@ module eul_gdl
     end
   end
 
-  // table read phase, 0 in the cycle after the list
+  // table read phase, 0 in the cycle after the list, and its next value for the read requests
   logic run_q;
   logic [PhaseW-1:0] phase_q;
+  logic run_next;
+  logic [PhaseW-1:0] phase_next;
+  logic bank_next;
+
+  assign run_next   = eg_i.valid || (run_q && (phase_q != PhaseW'(CyclesPerXing - 1)));
+  assign phase_next = eg_i.valid ? '0 : phase_q + PhaseW'(1);
+  assign bank_next  = eg_i.valid ? eg_i.tag.bank : tvec_q.tag.bank;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -160,6 +167,7 @@ module eul_gdl
 
   // condition table, row t holds condition 8e+t of every engine
   logic cond_rd_en;
+  logic cond_rd_req;
   logic cond_valid;
   logic [TblRowIdxW-1:0] cond_row;
   logic [TblRowW-1:0] cond_data;
@@ -168,14 +176,15 @@ module eul_gdl
   logic cond_copy_done;
   logic cond_clear_done;
 
-  assign cond_rd_en = run_q && (phase_q < PhaseW'(TblRows));
+  assign cond_rd_en  = run_q && (phase_q < PhaseW'(TblRows));
+  assign cond_rd_req = run_next && (phase_next < PhaseW'(TblRows));
 
   eul_gdl_tbl u_cond_tbl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .rd_en_i     (cond_rd_en),
-      .rd_row_i    (phase_q[TblRowIdxW-1:0]),
-      .rd_bank_i   (tvec_q.tag.bank),
+      .rd_req_i    (cond_rd_req),
+      .rd_row_i    (phase_next[TblRowIdxW-1:0]),
+      .rd_bank_i   (bank_next),
       .rd_valid_o  (cond_valid),
       .rd_row_o    (cond_row),
       .rd_data_o   (cond_data),
@@ -196,6 +205,8 @@ module eul_gdl
   // next crossing's rows land only after this one has used them
   logic algo_rd_en;
   logic [PhaseW-1:0] algo_phase;
+  logic algo_rd_req;
+  logic [PhaseW-1:0] algo_phase_next;
   logic algo_valid;
   logic [TblRowIdxW-1:0] algo_row;
   logic [TblRowW-1:0] algo_data;
@@ -206,13 +217,16 @@ module eul_gdl
 
   assign algo_phase = phase_q - PhaseW'(AlgoRowLag);
   assign algo_rd_en = run_q && (phase_q >= PhaseW'(AlgoRowLag)) && (algo_phase < PhaseW'(TblRows));
+  assign algo_phase_next = phase_next - PhaseW'(AlgoRowLag);
+  assign algo_rd_req = run_next && (phase_next >= PhaseW'(AlgoRowLag)) &&
+                       (algo_phase_next < PhaseW'(TblRows));
 
   eul_gdl_tbl u_algo_tbl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
-      .rd_en_i     (algo_rd_en),
-      .rd_row_i    (algo_phase[TblRowIdxW-1:0]),
-      .rd_bank_i   (tvec_q.tag.bank),
+      .rd_req_i    (algo_rd_req),
+      .rd_row_i    (algo_phase_next[TblRowIdxW-1:0]),
+      .rd_bank_i   (bank_next),
       .rd_valid_o  (algo_valid),
       .rd_row_o    (algo_row),
       .rd_data_o   (algo_data),
@@ -422,6 +436,8 @@ module eul_gdl
   `EUL_ASSERT(CondRowsDone, cond_valid && cond_row == TblRowIdxW'(TblRows - 1) |-> step_q[TblRows])
   `EUL_ASSERT(AlgoRowsDone,
               algo_valid && algo_row == TblRowIdxW'(TblRows - 1) |-> step_q[TblRows+AlgoRowLag])
+  `EUL_ASSERT(CondReadTimed, settled_q > 1 |-> cond_valid == $past(cond_rd_en))
+  `EUL_ASSERT(AlgoReadTimed, settled_q > 1 |-> algo_valid == $past(algo_rd_en))
   `EUL_ASSERT(TableAddr, tbl_req_i.req |-> tbl_req_i.addr[9:8] == 2'b00)
   `EUL_ASSERT(CopyDoneOnce, copy_done_o |=> !copy_done_o)
 

@@ -6,7 +6,7 @@ module eul_gdl_tbl
 (
     input  logic                  clk_i,
     input  logic                  rst_ni,
-    input  logic                  rd_en_i,
+    input  logic                  rd_req_i,
     input  logic [TblRowIdxW-1:0] rd_row_i,
     input  logic                  rd_bank_i,
     output logic                  rd_valid_o,
@@ -119,20 +119,38 @@ module eul_gdl_tbl
     acc_merged[acc_col_q] = acc_wdata_q;
   end
 
+  // pipeline read, requested one cycle ahead so that the RAM pins are driven from flops
+  logic rd_en_q;
+  logic [TblRowIdxW-1:0] rd_row_now_q;
+  logic rd_bank_now_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_en_q <= 1'b0;
+      rd_row_now_q <= '0;
+      rd_bank_now_q <= 1'b0;
+    end else begin
+      rd_en_q <= rd_req_i;
+      if (rd_req_i) begin
+        rd_row_now_q  <= rd_row_i;
+        rd_bank_now_q <= rd_bank_i;
+      end
+    end
+  end
+
   // copy of the rows read by the pipeline into the other bank
   logic copy_arm_q;
   logic copy_run_q;
   logic copy_start;
   logic rd_copy;
   logic rd_valid_q;
-  logic rd_bank_q;
   logic rd_copy_q;
   logic [TblRowIdxW-1:0] rd_row_q;
   logic copy_write;
   logic copy_done_q;
 
-  assign copy_start = copy_arm_q && rd_en_i && (rd_row_i == '0);
-  assign rd_copy = rd_en_i && (copy_run_q || copy_start);
+  assign copy_start = copy_arm_q && rd_en_q && (rd_row_now_q == '0);
+  assign rd_copy = rd_en_q && (copy_run_q || copy_start);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -145,7 +163,7 @@ module eul_gdl_tbl
         copy_arm_q <= 1'b0;
       end
       if (rd_copy) begin
-        copy_run_q <= (rd_row_i != LastRow);
+        copy_run_q <= (rd_row_now_q != LastRow);
       end
     end
   end
@@ -153,17 +171,15 @@ module eul_gdl_tbl
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       rd_valid_q <= 1'b0;
-      rd_bank_q <= 1'b0;
       rd_copy_q <= 1'b0;
       rd_row_q <= '0;
       copy_done_q <= 1'b0;
     end else begin
-      rd_valid_q  <= rd_en_i;
+      rd_valid_q  <= rd_en_q;
       rd_copy_q   <= rd_copy;
       copy_done_q <= copy_write && (rd_row_q == LastRow);
-      if (rd_en_i) begin
-        rd_bank_q <= rd_bank_i;
-        rd_row_q  <= rd_row_i;
+      if (rd_en_q) begin
+        rd_row_q <= rd_row_now_q;
       end
     end
   end
@@ -186,8 +202,8 @@ module eul_gdl_tbl
       copy_word_q <= '0;
       clear_word_q <= '1;
     end else begin
-      if (rd_en_i) begin
-        rd_bank_word_q <= {NumWords{rd_bank_i}};
+      if (rd_en_q) begin
+        rd_bank_word_q <= {NumWords{rd_bank_now_q}};
       end
       if (acc_start) begin
         acc_bank_word_q <= {NumWords{acc_bank_i}};
@@ -199,14 +215,46 @@ module eul_gdl_tbl
     end
   end
 
-  // one RAM per bank
-  logic [1:0] ram_we;
-  logic [1:0][TblRowIdxW-1:0] ram_waddr;
+  // RAM controls, registered
+  logic [1:0] ram_we_q;
+  logic [1:0][TblRowIdxW-1:0] ram_waddr_q;
+  logic [1:0] ram_re_q;
+  logic [1:0][TblRowIdxW-1:0] ram_raddr_q;
   row_words_t ram_wdata;
-  logic [1:0] ram_re;
-  logic [1:0][TblRowIdxW-1:0] ram_raddr;
   row_words_t [1:0] ram_rdata;
   row_words_t rd_words;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      ram_we_q <= '1;
+      ram_waddr_q <= '0;
+      ram_re_q <= '0;
+      ram_raddr_q <= '0;
+    end else begin
+      for (int b = 0; b < 2; b++) begin
+        ram_re_q[b] <= 1'b0;
+        ram_raddr_q[b] <= rd_row_i;
+        if (acc_start && (acc_bank_i == 1'(b))) begin
+          ram_re_q[b] <= 1'b1;
+          ram_raddr_q[b] <= acc_row_i;
+        end else if (rd_req_i && (rd_bank_i == 1'(b))) begin
+          ram_re_q[b] <= 1'b1;
+        end
+
+        ram_we_q[b] <= 1'b0;
+        ram_waddr_q[b] <= acc_row_q;
+        if (!clear_done_q) begin
+          ram_we_q[b] <= (clear_row_q != LastRow);
+          ram_waddr_q[b] <= clear_row_q + TblRowIdxW'(1);
+        end else if (rd_copy && (rd_bank_now_q != 1'(b))) begin
+          ram_we_q[b] <= 1'b1;
+          ram_waddr_q[b] <= rd_row_now_q;
+        end else if (acc_issue && acc_we_q && (acc_bank_q == 1'(b))) begin
+          ram_we_q[b] <= 1'b1;
+        end
+      end
+    end
+  end
 
   always_comb begin
     for (int w = 0; w < NumWords; w++) begin
@@ -221,47 +269,27 @@ module eul_gdl_tbl
 
   assign rd_data_o = rd_words;
 
+  // one RAM per bank
   for (genvar b = 0; b < 2; b++) begin : g_bank
-    always_comb begin
-      ram_re[b] = 1'b0;
-      ram_raddr[b] = rd_row_i;
-      if (acc_issue && (acc_bank_q == 1'(b))) begin
-        ram_re[b] = 1'b1;
-        ram_raddr[b] = acc_row_q;
-      end else if (rd_en_i && (rd_bank_i == 1'(b))) begin
-        ram_re[b] = 1'b1;
-      end
-
-      ram_we[b] = 1'b0;
-      ram_waddr[b] = acc_row_q;
-      if (!clear_done_q) begin
-        ram_we[b] = 1'b1;
-        ram_waddr[b] = clear_row_q;
-      end else if (copy_write && (rd_bank_q != 1'(b))) begin
-        ram_we[b] = 1'b1;
-        ram_waddr[b] = rd_row_q;
-      end else if (acc_write && (acc_bank_q == 1'(b))) begin
-        ram_we[b] = 1'b1;
-      end
-    end
-
     eul_ram_1r1w #(
         .Depth(TblRows),
         .Width(TblRowW)
     ) u_ram (
         .clk_i  (clk_i),
         .rst_ni (rst_ni),
-        .we_i   (ram_we[b]),
-        .waddr_i(ram_waddr[b]),
+        .we_i   (ram_we_q[b]),
+        .waddr_i(ram_waddr_q[b]),
         .wdata_i(ram_wdata),
-        .re_i   (ram_re[b]),
-        .raddr_i(ram_raddr[b]),
+        .re_i   (ram_re_q[b]),
+        .raddr_i(ram_raddr_q[b]),
         .rdata_o(ram_rdata[b])
     );
   end
 
   // the pipeline reads the active bank and word accesses reach the shadow
-  `EUL_ASSERT(ReadPortFree, acc_issue && rd_en_i |-> acc_bank_q != rd_bank_i)
+  `EUL_ASSERT(ReadPortFree, acc_start && rd_req_i |-> acc_bank_i != rd_bank_i)
+  `EUL_ASSERT(WriteKinds, ram_we_q != 2'b00 |-> !clear_done_q || copy_write || acc_write)
+  `EUL_ASSERT(ReadKinds, ram_re_q != 2'b00 |-> rd_en_q || acc_issue)
   `EUL_ASSERT(CopyNoAccess, copy_write |-> !acc_write)
   `EUL_ASSERT(ClearWords, clear_word_q == {NumWords{!clear_done_q}})
   `EUL_ASSERT(CopyWords, copy_word_q == {NumWords{copy_write}})

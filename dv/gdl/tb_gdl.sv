@@ -360,8 +360,13 @@ module tb_gdl;
       clear_wait++;
     end
     if (!clear_done) fail("clear", "clear never finished");
-    tbl_check("clear", 1'b0, 5);
-    tbl_check("clear", 1'b1, 1024 + 77);
+    // one word of every row of both tables in both banks, RAMs start with random contents
+    for (int b = 0; b < 2; b++) begin
+      for (int r = 0; r < 8; r++) begin
+        tbl_check("clear", 1'(b), ($urandom_range(0, 15) << 4) | (r << 1) | $urandom_range(0, 1));
+        tbl_check("clear", 1'(b), 1024 + (r << 5) + $urandom_range(3, 31));
+      end
+    end
     tbl_check("clear", 1'b1, 1024 + 2);
     if (!case_fail.exists("clear")) $display("TEST clear PASS");
 
