@@ -71,11 +71,11 @@ unsigned Gen::uniform(unsigned lo, unsigned hi) {
 
 bool Gen::chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
 
-void Gen::pileup(Event& event, double occupancy, unsigned max_code) {
+void Gen::pileup(Event& event, double occupancy, unsigned max_code, unsigned min_code) {
   for (int r = 0; r < kRings; ++r)
     for (int c = 0; c < kColumns; ++c) {
       if (!chance(occupancy)) continue;
-      unsigned code = uniform(1, max_code);
+      unsigned code = uniform(min_code, max_code);
       if (chance(0.5))
         event.em[r][c] = std::max<unsigned>(event.em[r][c], code);
       else

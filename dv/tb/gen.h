@@ -57,7 +57,7 @@ class Gen {
   unsigned uniform(unsigned lo, unsigned hi);  // inclusive
   bool chance(double p);
 
-  void pileup(Event& event, double occupancy, unsigned max_code);
+  void pileup(Event& event, double occupancy, unsigned max_code, unsigned min_code = 1);
   void random_codes(Event& event);
   // isolated shower, seed at (ring, col), EM sum about et
   void shower(Event& event, int ring, int col, unsigned et, bool electron);

@@ -458,10 +458,30 @@ void test_cal_tables(Env& env) {
     ApbResult r = env.read(EUL_TBL_CAL_PU_WORD(w));
     env.expect(r.rdata == pu[w], 0, "CAL_PU word " + std::to_string(w) + " after the swap copy", pu[w], r.rdata);
   }
-  for (unsigned w = 0; w < EUL_TBL_CAL_MASK_WORDS; w += 3) env.write_ok(EUL_TBL_CAL_MASK_WORD(w), ~mask[w]);
-  for (unsigned w = 0; w < EUL_TBL_CAL_PU_WORDS; w += 3) env.write_ok(EUL_TBL_CAL_PU_WORD(w), pu[w] ^ 0x0101u);
+  // every word written again under traffic, then swapped in
+  for (unsigned w = 0; w < EUL_TBL_CAL_MASK_WORDS; ++w) {
+    mask[w] = env.gen.chance(0.5) ? 0 : (w % 2 ? ~mask[w] : env.gen.uniform(0, 0xFFFF));
+    env.write_ok(EUL_TBL_CAL_MASK_WORD(w), mask[w]);
+  }
+  for (unsigned w = 0; w < EUL_TBL_CAL_PU_WORDS; ++w) {
+    pu[w] ^= 0x0101u * env.gen.uniform(0, 3);
+    env.write_ok(EUL_TBL_CAL_PU_WORD(w), pu[w]);
+  }
+  env.write_ok(EUL_SHADOW(EUL_BANK_CAL_OCC_THR), env.gen.uniform(0, 40));
+  env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
+  env.marker_next(static_cast<int>(env.gen.uniform(0, 9)), 1);
+  env.run_crossings(20);
+  for (unsigned w = 0; w < EUL_TBL_CAL_MASK_WORDS; w += 7) {
+    ApbResult r = env.read(EUL_TBL_CAL_MASK_WORD(w));
+    env.expect(r.rdata == mask[w], 0, "CAL_MASK word " + std::to_string(w) + " after the second swap", mask[w], r.rdata);
+  }
+  for (unsigned w = 0; w < EUL_TBL_CAL_PU_WORDS; w += 7) {
+    ApbResult r = env.read(EUL_TBL_CAL_PU_WORD(w));
+    env.expect(r.rdata == pu[w], 0, "CAL_PU word " + std::to_string(w) + " after the second swap", pu[w], r.rdata);
+  }
   env.run_crossings(60);
   env.finish();
+  std::printf("worst table access: %" PRIu64 " cycles from the setup phase\n", env.apb_table_worst);
   env.expect(env.apb_table_worst <= kTableBound, 0, "worst table access", kTableBound, env.apb_table_worst);
 }
 
@@ -470,7 +490,8 @@ void test_eg_efficiency(Env& env) {
   const unsigned threshold = 20;
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t) {
-    env.gen.pileup(ev, 0.10, 6);
+    // pile-up codes above the occupancy threshold of 4, so 10% is what the block counts
+    env.gen.pileup(ev, 0.10, 8, 5);
     std::vector<std::pair<int, int>> used, photons;
     for (int i = 0; i < 4; ++i) {
       int r = 0, c = 0;
@@ -495,10 +516,20 @@ void test_eg_efficiency(Env& env) {
   env.start([&] {
     env.menu_accept_all();
     env.write_ok(EUL_SHADOW(EUL_BANK_EGC_SEED_THR), threshold);
+    // isolation at half and hadronic fraction at a quarter of the cluster ET,
+    // with 4 subtracted from every tower once a ring has 4 or more occupied
     env.write_ok(EUL_SHADOW(EUL_BANK_EGC_CUTS), (32u << 8) | 16u);
+    for (unsigned r = 0; r < EUL_NUM_RINGS; ++r)
+      for (unsigned bin = 1; bin < 16; ++bin) env.write_ok(EUL_TBL_CAL_PU_WORD(EUL_CAL_PU_INDEX(r, bin)), 0x0404u);
   });
 
   int found[2] = {0, 0}, total[2] = {0, 0};
+  uint64_t occupied = 0, towers = 0;
+  env.on_crossing = [&](const eul::CrossingResult& x, const Event*) {
+    if (!x.tag.trig_en) return;
+    for (int r = 0; r < kRings; ++r) occupied += x.cal.occ[r];
+    towers += kRings * kColumns;
+  };
   std::vector<std::string> misses;
   env.on_record = [&](const RecordBeats& r, uint64_t n) {
     const Event* ev = env.event(n);
@@ -513,16 +544,48 @@ void test_eg_efficiency(Env& env) {
             static_cast<int>((e >> 18) & 0x3F) == t.phi && ((e >> 29) & 3) == static_cast<unsigned>(kind))
           hit = true;
       }
-      if (hit)
+      if (hit) {
         ++found[kind];
-      else
-        misses.push_back(std::string(kind ? "electron" : "photon") + " crossing " + std::to_string(n) + " ring " +
-                         std::to_string(t.eta) + " column " + std::to_string(t.phi));
+        continue;
+      }
+      std::string why = "not in the sorted list";
+      for (int i = 0; i < 12; ++i) {
+        uint32_t e = eg_entry(r, i);
+        if ((e >> 31) && static_cast<int>((e >> 24) & 0x1F) == t.eta && static_cast<int>((e >> 18) & 0x3F) == t.phi)
+          why = "category " + std::to_string((e >> 29) & 3) + ", ET " + std::to_string(e & 0xFFF);
+      }
+      const Xing* x = nullptr;
+      for (auto& c : env.xings)
+        if (c.n == n) x = &c;
+      if (x && why == "not in the sorted list") {
+        std::array<bool, kCalLanes> on;
+        on.fill(true);
+        Towers tw = make_towers(*ev, *x->cfg, on);
+        bool seed = false;
+        for (auto& o : brute_egamma(tw, *x->cfg))
+          if (o.ring == t.eta && o.col == t.phi) seed = true;
+        int iso = 0, core = 0;
+        for (int dr = -2; dr <= 2; ++dr)
+          for (int dc = -2; dc <= 2; ++dc) {
+            int rr = t.eta + dr, cc = (t.phi + dc + kColumns) % kColumns;
+            if (rr < 0 || rr >= kRings) continue;
+            iso += tw.e[rr][cc] + tw.h[rr][cc];
+          }
+        core = tw.e[t.eta][t.phi];
+        why = std::string(seed ? "candidate dropped" : "no candidate") + ", seed tower " + std::to_string(core) +
+              ", 5x5 sum " + std::to_string(iso);
+      }
+      misses.push_back(std::string(kind ? "electron" : "photon") + " crossing " + std::to_string(n) + " ring " +
+                       std::to_string(t.eta) + " column " + std::to_string(t.phi) + ": " + why);
     }
   };
   env.run_crossings(400);
   env.finish();
   for (auto& m : misses) std::printf("miss: %s\n", m.c_str());
+  double occupancy = towers ? static_cast<double>(occupied) / towers : 0;
+  std::printf("occupancy: %.3f\n", occupancy);
+  env.expect(occupancy >= 0.09 && occupancy <= 0.13, 0, "pile-up occupancy per mille", 100,
+             static_cast<uint64_t>(occupancy * 1000));
   for (int kind = 0; kind < 2; ++kind) {
     env.expect(total[kind] >= 100, 0, std::string(kind ? "electrons" : "photons") + " seen", 100, total[kind]);
     if (total[kind]) {
