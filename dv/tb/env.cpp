@@ -241,7 +241,7 @@ void Env::step() {
 
   DutIn in;
   in.rst_n = !rst_low_;
-  in.strobe = e >= t0_ && (e - t0_) % 10 == 0;
+  in.strobe = (e >= t0_ && (e - t0_) % 10 == 0) != (strobe_flip.count(e) > 0);
   in.orbit = orbit_level(e);
   in.resync = resync_level(e);
   in.daq_busy = busy ? busy(e) : false;
@@ -521,6 +521,11 @@ void Env::check_apb(uint64_t e, const DutIn& in) {
 
 void Env::mirror_write(uint32_t addr, uint32_t data, uint8_t strb) {
   addr &= 0xFFFCu;
+  if (addr == EUL_REG_CTRL && (strb & 1u) && (data & EUL_CTRL_CNT_CLEAR)) {
+    // event numbers start again at 0; tests clear only with the readout idle
+    have_event_number_ = true;
+    event_number_ = ~0u;
+  }
   if (addr == EUL_REG_CTRL && (data & strb & 1u) && (data & EUL_CTRL_SWAP)) {
     if (!swap_req_ && !swap_was_pending_) {
       swap_req_ = true;

@@ -5,6 +5,7 @@
 #include <deque>
 #include <functional>
 #include <map>
+#include <set>
 #include <memory>
 #include <string>
 #include <vector>
@@ -95,6 +96,7 @@ class Env {
   void resync_pulse(uint64_t edge, int hold = 1);
   void marker_next(int phase = 0, int hold = 1);   // marker at the next crossing, returns nothing
   std::function<bool(uint64_t)> busy;
+  std::set<uint64_t> strobe_flip;   // edges whose strobe is inverted, to make strobe errors
   std::array<int, kLanes> skew{};
   bool continuous = false;
   std::function<void(Event&, uint64_t)> generator;

@@ -231,9 +231,28 @@ void test_lane_errors(Env& env) {
       env.expect((stat.rdata >> EUL_LANE_STAT_ERR_CNT_SHIFT) >= 1, 0, "LANE_STAT error count", 1,
                  stat.rdata >> EUL_LANE_STAT_ERR_CNT_SHIFT);
     }
+  // a lane switched off through LANE_EN takes no part from the next word-0 read
+  // at least two cycles on, and takes part again once switched back on
+  int off_lane = static_cast<int>(env.gen.uniform(0, kLanes - 1));
+  int off_word = EUL_LANE_WORD(off_lane);
+  uint64_t off_done = 0, on_done = ~0ull;
+  int off_crossings = 0;
+  env.on_crossing = [&](const eul::CrossingResult& x, const Event*) {
+    uint64_t read = x.tag.start + 14;
+    bool off = off_done && read >= off_done + 2 && !(on_done != ~0ull && read >= on_done + 2);
+    if (off) ++off_crossings;
+    if (x.tag.trig_en || off)
+      env.expect(x.taking_part[off_lane] == !off, x.tag.index,
+                 "lane " + std::to_string(off_lane) + " taking part with LANE_EN", !off, x.taking_part[off_lane]);
+  };
+  env.on_record = nullptr;
+  off_done = env.write(EUL_REG_LANE_EN(off_word), lanes_all(off_word) & ~EUL_LANE_BIT(off_lane)).done;
+  env.run_crossings(10);
+  on_done = env.write(EUL_REG_LANE_EN(off_word), lanes_all(off_word)).done;
   env.run_crossings(10);
   env.finish();
   env.expect(fault_records >= 1, 0, "records of crossings with a lane error", 1, fault_records);
+  env.expect(off_crossings >= 5, 0, "crossings with the lane switched off", 5, off_crossings);
 }
 
 // 4. r11_track_crc
@@ -301,11 +320,14 @@ void test_r4_startup_resync(Env& env) {
 
   // resync at every phase, marker two orbits later
   for (int phase = 0; phase < 10; ++phase) {
+    env.write(EUL_REG_EVENTS, EUL_EVENTS_MASK);
     uint64_t at = env.next_grid(env.now() + 1, phase);
     env.resync_pulse(at, 1 + phase % 3);
     env.run_to(at + 1);
     env.run_crossings(5);
     expect_reg(env, EUL_REG_STATUS, EUL_STATUS_TRIG_EN, 0, "trigger-enable after a resync");
+    expect_reg(env, EUL_REG_EVENTS, EUL_EVENTS_RESYNC_OFF, phase ? EUL_EVENTS_RESYNC_OFF : 0,
+               "RESYNC_OFF after a resync at phase " + std::to_string(phase));
     env.marker_next(0, 1);
     env.run_crossings(8);
     expect_locked(env, "after the resync");
@@ -349,6 +371,18 @@ void test_r3_marker_phase(Env& env) {
                "MARKER_OFF after a marker at phase " + std::to_string(p));
     for (int w = 0; w < 3; ++w) expect_reg(env, EUL_REG_LANE_MASK(w), ~0u, 0, "LANE_MASK after a marker");
     env.run_crossings(static_cast<uint64_t>(env.gen.uniform(3, 30)));
+  }
+
+  // a strobe off the grid and a missing strobe set STROBE_ERR and change nothing else
+  for (int missing = 0; missing < 2; ++missing) {
+    env.write(EUL_REG_EVENTS, EUL_EVENTS_MASK);
+    uint64_t at = env.next_grid(env.now() + 5, missing ? 0 : static_cast<int>(env.gen.uniform(1, 9)));
+    env.strobe_flip.insert(at);
+    env.run_crossings(3);
+    expect_reg(env, EUL_REG_EVENTS, EUL_EVENTS_MASK, EUL_EVENTS_STROBE_ERR,
+               missing ? "EVENTS after a missing strobe" : "EVENTS after a strobe off the grid");
+    expect_locked(env, "after a strobe error");
+    env.run_crossings(10);
   }
   env.finish();
 }
@@ -855,23 +889,36 @@ void test_menus(Env& env) {
     env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(0)), (2u << 16) | 3u);
     env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(1)), (5u << 16) | 40u);
   });
-  env.run_crossings(600);
-  env.finish();
+  auto check_counts = [&](size_t from, size_t to, const std::string& phase) {
+    uint64_t pass[12] = {};
+    for (size_t i = from; i < to; ++i)
+      for (int a = 0; a < 12; ++a) pass[a] += (env.decisions[i].algo >> a) & 1u;
+    uint64_t enabled = pass[1];
+    for (int a = 0; a < 6; ++a) {
+      uint32_t p = std::max<uint32_t>(prescales[a], 256);
+      uint64_t want = enabled * 256 / p;
+      env.expect(pass[a] == want, 0, phase + " prescaled count of algorithm " + std::to_string(a), want, pass[a]);
+    }
+    env.expect(pass[10] == 0, 0, phase + " passes with P = 0", 0, pass[10]);
+    env.expect(pass[11] == 0, 0, phase + " passes of a masked algorithm", 0, pass[11]);
+    env.expect(enabled >= 200, 0, phase + " crossings with trigger-enable", 200, enabled);
+  };
+  env.run_crossings(400);
 
-  uint64_t pass[12] = {};
-  uint64_t enabled = 0;
-  for (auto& d : env.decisions) {
-    for (int a = 0; a < 12; ++a) pass[a] += (d.algo >> a) & 1u;
-  }
-  enabled = pass[1];
-  for (int a = 0; a < 6; ++a) {
-    uint32_t p = std::max<uint32_t>(prescales[a], 256);
-    uint64_t want = enabled * 256 / p;
-    env.expect(pass[a] == want, 0, "prescaled count of algorithm " + std::to_string(a), want, pass[a]);
-  }
-  env.expect(pass[10] == 0, 0, "passes with P = 0", 0, pass[10]);
-  env.expect(pass[11] == 0, 0, "passes of a masked algorithm", 0, pass[11]);
-  env.expect(enabled >= 300, 0, "crossings with trigger-enable", 300, enabled);
+  // clear prescalers and counters while a resync holds every algorithm idle
+  env.resync_pulse(env.next_grid(env.now() + 1, 0), 1);
+  env.run_crossings(14);
+  size_t idle_from = env.decisions.size();
+  ApbResult clear = env.write(EUL_REG_CTRL, EUL_CTRL_PS_CLEAR | EUL_CTRL_CNT_CLEAR);
+  env.expect(!clear.err, 0, "CTRL write pslverr_o", 0, 1);
+  env.run(4);
+  expect_reg(env, EUL_REG_EVENT_CNT, ~0u, 0, "EVENT_CNT after CNT_CLEAR");
+  expect_reg(env, EUL_REG_DEAD_CNT, ~0u, 0, "DEAD_CNT after CNT_CLEAR");
+  env.marker_next(0, 1);
+  env.run_crossings(400);
+  env.finish();
+  check_counts(0, idle_from, "before the clear:");
+  check_counts(idle_from, env.decisions.size(), "after the clear:");
 }
 
 // 14. daq
@@ -1045,7 +1092,7 @@ void test_soak(Env& env) {
   env.ready_p = 0.7;
   for (int round = 0; round < 12; ++round) {
     Gen& g = env.gen;
-    switch (g.uniform(0, 5)) {
+    switch (g.uniform(0, 6)) {
       case 0: {  // a lane error and its clear
         int lane = static_cast<int>(g.uniform(0, kLanes - 1));
         FrameFault f;
@@ -1073,6 +1120,14 @@ void test_soak(Env& env) {
       {
         uint64_t from = env.now() + g.uniform(0, 50);
         env.stalls.push_back({from, from + g.uniform(20, 400)});
+        break;
+      }
+      case 6: {  // a lane switched off for a while
+        int lane = static_cast<int>(g.uniform(0, kLanes - 1));
+        int w = EUL_LANE_WORD(lane);
+        env.write(EUL_REG_LANE_EN(w), lanes_all(w) & ~EUL_LANE_BIT(lane));
+        env.run_crossings(g.uniform(2, 20));
+        env.write(EUL_REG_LANE_EN(w), lanes_all(w));
         break;
       }
       case 4:  // a configuration change through a swap
