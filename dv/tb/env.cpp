@@ -412,6 +412,9 @@ void Env::check_decision(uint64_t e) {
     expect(seen.xnum == d.xnum, c, "l1a_xnum_o", d.xnum, seen.xnum);
     expect(seen.algo == d.algo_post, c, "l1a_algo_o", d.algo_post, seen.algo);
     if (!d.trig_en) expect(!seen.accept, c, "accept with trigger-enable low", 0, seen.accept);
+    vetoes_rule += d.veto_rule;
+    vetoes_busy += d.veto_busy;
+    vetoes_held += d.veto_held;
   } else {
     error(x ? x->index : 0, "l1a_valid_o (model has no decision at this cycle)", 0, 1);
   }
@@ -428,7 +431,7 @@ void Env::check_decision(uint64_t e) {
       expect(count < k, x->index, "rule " + std::to_string(r) + " accepts in window", k - 1, count);
     }
     accept_index_.push_back(x->index);
-    while (accept_index_.size() > 300) accept_index_.pop_front();
+    while (accept_index_.size() > 600) accept_index_.pop_front();
     accepts_.push_back(seen);
   }
   decisions.push_back(seen);

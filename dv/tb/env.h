@@ -136,6 +136,7 @@ class Env {
   bool guard() const { return guard_; }
   uint64_t max_latency_seen = 0, min_latency_seen = ~0ull;
   uint64_t apb_table_worst = 0;
+  uint64_t vetoes_rule = 0, vetoes_busy = 0, vetoes_held = 0;   // as the model saw them
 
   // checks
   std::function<void(const eul::CrossingResult&, const Event*)> on_crossing;

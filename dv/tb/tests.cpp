@@ -888,6 +888,7 @@ void test_menus(Env& env) {
     env.write_mask(0x7FFull);
     env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(0)), (2u << 16) | 3u);
     env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(1)), (5u << 16) | 40u);
+    env.write_ok(EUL_SHADOW(EUL_BANK_TCS_RULE(2)), (55u << 16) | 511u);
   });
   auto check_counts = [&](size_t from, size_t to, const std::string& phase) {
     uint64_t pass[12] = {};
@@ -917,6 +918,7 @@ void test_menus(Env& env) {
   env.marker_next(0, 1);
   env.run_crossings(400);
   env.finish();
+  env.expect(env.vetoes_rule >= 10, 0, "accepts vetoed by a rule", 10, env.vetoes_rule);
   check_counts(0, idle_from, "before the clear:");
   check_counts(idle_from, env.decisions.size(), "after the clear:");
 }
@@ -952,6 +954,8 @@ void test_daq(Env& env) {
   env.ready = Ready::half;
   env.run_crossings(250);
   env.finish();
+  env.expect(env.vetoes_busy >= 10, 0, "accepts vetoed by daq_busy_i", 10, env.vetoes_busy);
+  env.expect(env.vetoes_held >= 10, 0, "accepts vetoed with six records held", 10, env.vetoes_held);
 }
 
 // 15. swap
