@@ -21,6 +21,7 @@ interface specification for registered outputs.
 | `build/harness/Vtb +list` | lists the tests |
 | `make test` | runs `dv/tests/cases/regression.txt` and every unit target `test-<x>` |
 | `make tb-selfrun` | runs the regression list with a second model instance in place of the design |
+| `make tb-corrupt` | runs `smoke` once per kind of deliberately corrupted observation, each of which must fail |
 
 Each run ends with one line, `PASS` or `FAIL`, with the test, the seed and
 the counts of cycles, decisions, records and crossings checked. A mismatch
@@ -29,6 +30,11 @@ expected=... got=...`, where the crossing is counted from the last reset.
 `make test` prints one line per test and seed, the known failures from
 `dv/tests/known_failing.txt`, and the closing line `N passed, N failed`. A
 build failure, a crash, a time-out or a missing binary counts as a failure.
+
+`+tb_corrupt=KIND` alters one observation after the first accept (an
+algorithm bit, the accept, the crossing number, a missing L1A, a record bit,
+an early `tlast`, a read data bit, or the harness's own copy of a tower
+code). It exists only to show that the checks can fail.
 
 The self-run checks the harness only. Its stand-in completes APB accesses at
 the setup edge, one cycle early, so time-varying fields of `STATUS` can
@@ -102,3 +108,17 @@ as open, `pslverr_o` is not compared.
 | `daq` | 50% and random `tready`, long stalls, six records held, `daq_busy_i` windows |
 | `swap` | two swaps with one field changed between them, marker at a random phase, errors while a swap is pending |
 | `reset` | register reset values, `PSLVERR` on unmapped and read-only addresses, reset in mid-traffic and activity in the first cycle after it |
+| `soak` | lane errors, markers at any phase, busy windows, stalls, swaps, resyncs and `LANE_EN` changes at random times |
+
+`lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
+clears the prescalers and counters while a resync holds the algorithms idle
+and checks both halves of the run, and `r3_marker_phase` adds a strobe off
+the grid and a missing strobe, which must set `STROBE_ERR` and nothing else.
+`menus` and `daq` fail unless rules, `daq_busy_i` and six held records have
+each vetoed at least ten accepts.
+
+The `eg_efficiency` menu subtracts 4 from every tower once a ring has 4 or
+more occupied towers, and cuts at a hadronic fraction of 16/64 and an
+isolation of 32/64. The pile-up codes (5 to 8) are above `CAL_OCC_THR`, so
+the 10% occupancy is the one the block counts, and the test fails unless the
+measured occupancy is 9% to 13%.
