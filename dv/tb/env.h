@@ -133,6 +133,7 @@ class Env {
   const Xing* xing_by_index(uint64_t index) const;
   std::shared_ptr<BankCfg> cfg_now(int bank) const { return std::make_shared<BankCfg>(cfg_[bank]); }
   int shadow_bank() const { return 1 - active_; }
+  const BankCfg& mirror(int bank) const { return cfg_[bank]; }
   bool guard() const { return guard_; }
   uint64_t max_latency_seen = 0, min_latency_seen = ~0ull;
   uint64_t apb_table_worst = 0;

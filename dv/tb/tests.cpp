@@ -989,6 +989,27 @@ void test_swap(Env& env) {
     expect_reg(env, EUL_ACTIVE(EUL_BANK_MUO_PT_THR(t)), ~0u, 20 + 100 * t, "active MUO_PT_THR");
   expect_reg(env, EUL_TBL_GDL_ALGO_WORD(EUL_GDL_ALGO_INDEX(0, EUL_GDL_ALGO_PRESCALE)), ~0u, 512,
              "prescale in the shadow copy");
+
+  // the whole shadow bank is a copy of the active one, against the harness's own image
+  const BankCfg& image = env.mirror(env.shadow_bank());
+  auto read_table = [&](uint32_t base, uint32_t words, const uint32_t* want, const char* name) {
+    for (uint32_t w = 0; w < words; ++w) {
+      ApbResult r = env.read(base + 4 * w);
+      env.expect(!r.err && r.rdata == want[w], 0, std::string(name) + " word " + std::to_string(w) + " in the copy",
+                 want[w], r.rdata);
+    }
+  };
+  read_table(EUL_TBL_CAL_MASK, EUL_TBL_CAL_MASK_WORDS, image.cal_mask.data(), "CAL_MASK");
+  read_table(EUL_TBL_CAL_PU, EUL_TBL_CAL_PU_WORDS, image.cal_pu.data(), "CAL_PU");
+  read_table(EUL_TBL_GDL_COND, EUL_TBL_GDL_COND_WORDS, image.gdl_cond.data(), "GDL_COND");
+  read_table(EUL_TBL_GDL_ALGO, EUL_TBL_GDL_ALGO_WORDS, image.gdl_algo.data(), "GDL_ALGO");
+  for (uint32_t off = 0; off < 0x200; off += 4) {
+    ApbResult shadow = env.read(EUL_SHADOW(off));
+    ApbResult active = env.read(EUL_ACTIVE(off));
+    if (shadow.err || active.err) continue;
+    env.expect(shadow.rdata == active.rdata, 0, "shadow register " + std::to_string(off) + " against the active one",
+               active.rdata, shadow.rdata);
+  }
   expect_reg(env, EUL_TBL_GDL_COND_WORD(EUL_GDL_COND_LO(1)), ~0u,
              static_cast<uint32_t>(cond_count(egamma, 30, 0, 19, 0x7, 1)), "condition 1 in the shadow copy");
   env.run_crossings(100);
