@@ -1,8 +1,3 @@
-// Stand-in for the RTL built from a second model instance, so that the
-// generators, frame builders, invariants and test sequences can be run while
-// the RTL is incomplete. Its comparisons against the reference model check
-// the harness plumbing only, never the design.
-
 #include <memory>
 
 #include "dut.h"
@@ -12,6 +7,8 @@ namespace tb {
 
 namespace {
 
+// a second model instance in place of the design, to run the harness while
+// the RTL is incomplete; its comparisons check the harness plumbing only
 class ModelDut : public Dut {
  public:
   void edge(const DutIn& in) override {

@@ -313,8 +313,8 @@ void Env::step() {
   ++now_;
 }
 
-// Self-check of the harness: one observation is altered after the first
-// accept, and the run must then fail.
+// harness self-check: one observation is altered after the first accept,
+// and the run must then fail
 void Env::corrupt_output(uint64_t e) {
   if (accepts_.empty() && records.empty()) return;
   const std::string& kind = opt.corrupt;

@@ -1,5 +1,4 @@
 #!/usr/bin/env python3
-"""Run the regression list and the unit testbench targets, one line per run."""
 
 import argparse
 import concurrent.futures

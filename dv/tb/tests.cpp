@@ -106,7 +106,7 @@ void expect_locked(Env& env, const std::string& when) {
   for (int w = 0; w < 3; ++w) expect_reg(env, EUL_REG_LANE_LOCK(w), ~0u, lanes_all(w), "LANE_LOCK" + std::to_string(w) + " " + when);
 }
 
-// 1. smoke
+// smoke
 void test_smoke(Env& env) {
   random_skews(env, 0, 3);
   env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
@@ -120,7 +120,7 @@ void test_smoke(Env& env) {
   env.expect(env.records.size() >= 20, 0, "records out", 20, env.records.size());
 }
 
-// 2. skew_sweep
+// skew_sweep
 void test_skew_sweep(Env& env) {
   unsigned s = static_cast<unsigned>(env.opt.seed);
   for (int l = 0; l < kLanes; ++l) {
@@ -143,7 +143,7 @@ void test_skew_sweep(Env& env) {
   env.finish();
 }
 
-// 3. lane_errors
+// lane_errors
 struct LaneFault {
   int lane;
   uint64_t n;
@@ -255,7 +255,7 @@ void test_lane_errors(Env& env) {
   env.expect(off_crossings >= 5, 0, "crossings with the lane switched off", 5, off_crossings);
 }
 
-// 4. r11_track_crc
+// r11_track_crc
 void test_r11_track_crc(Env& env) {
   random_skews(env, 0, 12);
   int bad_lane = static_cast<int>(env.gen.uniform(kFirstTrackLane, kFirstMuonLane - 1));
@@ -296,7 +296,7 @@ void test_r11_track_crc(Env& env) {
   env.expect(photons >= 20, 0, "photons next to the seam checked", 20, photons);
 }
 
-// 5. r4_startup_resync
+// r4_startup_resync
 void test_r4_startup_resync(Env& env) {
   random_skews(env, 0, 12);
   env.skew[0] = 10, env.skew[1] = 11, env.skew[2] = 12;
@@ -352,7 +352,7 @@ void test_r4_startup_resync(Env& env) {
   env.expect(rejects_guarded > 0, 0, "crossings with trigger-enable low", 1, rejects_guarded);
 }
 
-// 6. r3_marker_phase
+// r3_marker_phase
 void test_r3_marker_phase(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
@@ -387,7 +387,7 @@ void test_r3_marker_phase(Env& env) {
   env.finish();
 }
 
-// 7. false_lock
+// false_lock
 void test_false_lock(Env& env) {
   random_skews(env, 1, 9);
   env.continuous = true;
@@ -423,7 +423,7 @@ void test_false_lock(Env& env) {
   env.finish();
 }
 
-// 7b. continuous_lock: frames sent across the first marker with skews of 10 to 12
+// continuous_lock: frames sent across the first marker with skews of 10 to 12
 void test_continuous_lock(Env& env) {
   random_skews(env, 0, 12);
   for (int l = 0; l < kLanes; l += 5) env.skew[l] = 10 + l % 3;
@@ -438,7 +438,7 @@ void test_continuous_lock(Env& env) {
   env.finish();
 }
 
-// 8. cal_tables
+// cal_tables
 void test_cal_tables(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t n) {
@@ -519,7 +519,7 @@ void test_cal_tables(Env& env) {
   env.expect(env.apb_table_worst <= kTableBound, 0, "worst table access", kTableBound, env.apb_table_worst);
 }
 
-// 9. eg_efficiency
+// eg_efficiency
 void test_eg_efficiency(Env& env) {
   const unsigned threshold = 20;
   random_skews(env, 0, 12);
@@ -631,7 +631,7 @@ void test_eg_efficiency(Env& env) {
   }
 }
 
-// 10. eg_corners
+// eg_corners
 void test_eg_corners(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t n) {
@@ -698,7 +698,7 @@ void test_eg_corners(Env& env) {
   env.expect(seam_checked >= 30, 0, "seam cases checked", 30, seam_checked);
 }
 
-// 11. jets
+// jets
 int32_t kc(int c) {
   static const int32_t mag[16] = {65457, 64827, 63572, 61705, 59244, 56212, 52639, 48559,
                                   44011, 39040, 33692, 28020, 22078, 15924, 9616,  3216};
@@ -810,7 +810,7 @@ void test_jets(Env& env) {
   env.expect(checked >= 40, 0, "jet records checked against the generator", 40, checked);
 }
 
-// 12. muons
+// muons
 void test_muons(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t n) {
@@ -856,7 +856,7 @@ void test_muons(Env& env) {
              std::min(isolated, not_isolated));
 }
 
-// 13. menus
+// menus
 void test_menus(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t) { traffic(env, ev, 0.06); };
@@ -923,7 +923,7 @@ void test_menus(Env& env) {
   check_counts(idle_from, env.decisions.size(), "after the clear:");
 }
 
-// 14. daq
+// daq
 void test_daq(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
@@ -958,7 +958,7 @@ void test_daq(Env& env) {
   env.expect(env.vetoes_held >= 10, 0, "accepts vetoed with six records held", 10, env.vetoes_held);
 }
 
-// 15. swap
+// swap
 void test_swap(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t) { traffic(env, ev); };
@@ -1026,7 +1026,7 @@ void test_swap(Env& env) {
   env.finish();
 }
 
-// 16. reset
+// reset
 void test_reset(Env& env) {
   random_skews(env, 0, 12);
 
@@ -1104,7 +1104,7 @@ void test_reset(Env& env) {
   env.finish();
 }
 
-// 17. soak: everything at once, at random times
+// soak: everything at once, at random times
 void test_soak(Env& env) {
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t) { traffic(env, ev, 0.02 + 0.02 * env.gen.uniform(0, 5)); };
