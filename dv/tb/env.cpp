@@ -229,8 +229,16 @@ void Env::build_frames(uint64_t n, bool live, uint16_t xnum) {
 void Env::step() {
   uint64_t e = now_;
   bool active = released_ && !rst_low_ && e >= release_ + 2;
-  // the reset is asynchronous, so outputs are already low at the first edge with rst_ni low
-  if (rst_low_) out_ = DutOut();
+  // the reset is asynchronous, so outputs are already low at the first edge
+  // with rst_ni low; from then until the internal reset ends they must stay low
+  if (rst_low_ && !rst_seen_) out_ = DutOut();
+  rst_seen_ = rst_low_;
+  if (rst_low_ || (released_ && e <= release_ + 2)) {
+    expect(!out_.l1a_valid, 0, "l1a_valid_o in reset", 0, 1);
+    expect(!out_.tvalid, 0, "m_axis_tvalid_o in reset", 0, 1);
+    expect(!out_.pready, 0, "pready_o in reset", 0, 1);
+    out_ = DutOut();
+  }
 
   if (active) {
     bool prev_sampled = e >= release_ + 3;

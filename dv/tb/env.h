@@ -178,6 +178,7 @@ class Env {
   uint64_t first_assertion_ = 0;
 
   bool rst_low_ = true;
+  bool rst_seen_ = false;
   uint64_t release_ = 0;
   bool released_ = false;
   std::vector<std::pair<uint64_t, uint64_t>> orbit_pulses_, resync_pulses_;
