@@ -244,6 +244,9 @@ void Model::reset_all() {
   tags_.clear();
   history_.clear();
   pending_.clear();
+  // records not yet sent and decisions not yet out are lost
+  records.clear();
+  decisions.clear();
   acc_.fill(0);
   ps_clear_at_.clear();
   cnt_clear_at_.clear();
