@@ -313,15 +313,15 @@ package eul_pkg;
 
   typedef struct packed {
     logic [JetEtW-1:0] jet_thr;
-    logic [15:0][7:0] pu_density;
+    logic [15:0][7:0]  pu_density;
   } jet_cfg_t;
 
   typedef struct packed {
     logic [JetEtW-1:0] ht_jet_thr;
-    logic [7:0][31:0] et_thr;
-    logic [7:0][31:0] ht_thr;
-    logic [7:0][31:0] met2_thr;
-    logic [7:0][31:0] mht2_thr;
+    logic [7:0][31:0]  et_thr;
+    logic [7:0][31:0]  ht_thr;
+    logic [7:0][31:0]  met2_thr;
+    logic [7:0][31:0]  mht2_thr;
   } sum_cfg_t;
 
   typedef struct packed {
@@ -384,13 +384,35 @@ package eul_pkg;
 
   // cosine of column centres (k + 1/2) * 2pi/64, k = 0..15, scaled by 2^16
   localparam logic [15:0] ColCos[16] = '{
-    16'd65457, 16'd64827, 16'd63572, 16'd61705, 16'd59244, 16'd56212, 16'd52639, 16'd48559,
-    16'd44011, 16'd39040, 16'd33692, 16'd28020, 16'd22078, 16'd15924, 16'd9616, 16'd3216
+      16'd65457,
+      16'd64827,
+      16'd63572,
+      16'd61705,
+      16'd59244,
+      16'd56212,
+      16'd52639,
+      16'd48559,
+      16'd44011,
+      16'd39040,
+      16'd33692,
+      16'd28020,
+      16'd22078,
+      16'd15924,
+      16'd9616,
+      16'd3216
   };
 
   // cosine of jet angles m * 2pi/32, m = 0..8, scaled by 2^15
   localparam logic [15:0] JetCos[9] = '{
-    16'd32768, 16'd32138, 16'd30274, 16'd27246, 16'd23170, 16'd18205, 16'd12540, 16'd6393, 16'd0
+      16'd32768,
+      16'd32138,
+      16'd30274,
+      16'd27246,
+      16'd23170,
+      16'd18205,
+      16'd12540,
+      16'd6393,
+      16'd0
   };
 
 endpackage

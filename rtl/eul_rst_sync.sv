@@ -1,9 +1,9 @@
 `include "eul_assert.svh"
 
 module eul_rst_sync (
-  input  logic clk_i,
-  input  logic rst_ni,
-  output logic rst_no
+    input  logic clk_i,
+    input  logic rst_ni,
+    output logic rst_no
 );
 
   logic [1:0] sync_q;

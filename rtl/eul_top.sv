@@ -3,32 +3,32 @@
 module eul_top
   import eul_pkg::*;
 (
-  input  logic                        clk_i,
-  input  logic                        rst_ni,
-  input  logic                        strobe_i,
-  input  logic                        orbit_i,
-  input  logic                        resync_i,
-  input  logic                        daq_busy_i,
-  input  lane_word_t [NumLanes-1:0]   lane_data_i,
-  input  logic       [NumLanes-1:0]   lane_valid_i,
-  output logic                        l1a_valid_o,
-  output logic                        l1a_accept_o,
-  output xnum_t                       l1a_xnum_o,
-  output logic       [NumAlgos-1:0]   l1a_algo_o,
-  output logic                        m_axis_tvalid_o,
-  input  logic                        m_axis_tready_i,
-  output logic       [AxiDataW-1:0]   m_axis_tdata_o,
-  output logic                        m_axis_tlast_o,
-  input  logic                        psel_i,
-  input  logic                        penable_i,
-  input  logic                        pwrite_i,
-  input  logic       [ApbAddrW-1:0]   paddr_i,
-  input  logic       [2:0]            pprot_i,
-  input  logic       [ApbDataW-1:0]   pwdata_i,
-  input  logic       [ApbDataW/8-1:0] pstrb_i,
-  output logic       [ApbDataW-1:0]   prdata_o,
-  output logic                        pready_o,
-  output logic                        pslverr_o
+    input  logic                        clk_i,
+    input  logic                        rst_ni,
+    input  logic                        strobe_i,
+    input  logic                        orbit_i,
+    input  logic                        resync_i,
+    input  logic                        daq_busy_i,
+    input  lane_word_t [  NumLanes-1:0] lane_data_i,
+    input  logic       [  NumLanes-1:0] lane_valid_i,
+    output logic                        l1a_valid_o,
+    output logic                        l1a_accept_o,
+    output xnum_t                       l1a_xnum_o,
+    output logic       [  NumAlgos-1:0] l1a_algo_o,
+    output logic                        m_axis_tvalid_o,
+    input  logic                        m_axis_tready_i,
+    output logic       [  AxiDataW-1:0] m_axis_tdata_o,
+    output logic                        m_axis_tlast_o,
+    input  logic                        psel_i,
+    input  logic                        penable_i,
+    input  logic                        pwrite_i,
+    input  logic       [  ApbAddrW-1:0] paddr_i,
+    input  logic       [           2:0] pprot_i,
+    input  logic       [  ApbDataW-1:0] pwdata_i,
+    input  logic       [ApbDataW/8-1:0] pstrb_i,
+    output logic       [  ApbDataW-1:0] prdata_o,
+    output logic                        pready_o,
+    output logic                        pslverr_o
 );
 
   logic rst_n;
@@ -84,232 +84,232 @@ module eul_top
   assign tables_ready = cal_clear_done & gdl_clear_done;
 
   eul_rst_sync u_rst_sync (
-    .clk_i (clk_i),
-    .rst_ni(rst_ni),
-    .rst_no(rst_n)
+      .clk_i (clk_i),
+      .rst_ni(rst_ni),
+      .rst_no(rst_n)
   );
 
   eul_lnk u_lnk (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .lane_data_i   (lane_data_i),
-    .lane_valid_i  (lane_valid_i),
-    .xing_i        (xing),
-    .lane_en_i     (lane_en),
-    .lane_err_clr_i(lane_err_clr),
-    .cnt_clear_i   (ctrl.cnt_clear),
-    .row_o         (lnk_row),
-    .lane_err_o    (lane_err),
-    .ready_o       (lnk_ready),
-    .lane_status_o (lane_status)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .lane_data_i   (lane_data_i),
+      .lane_valid_i  (lane_valid_i),
+      .xing_i        (xing),
+      .lane_en_i     (lane_en),
+      .lane_err_clr_i(lane_err_clr),
+      .cnt_clear_i   (ctrl.cnt_clear),
+      .row_o         (lnk_row),
+      .lane_err_o    (lane_err),
+      .ready_o       (lnk_ready),
+      .lane_status_o (lane_status)
   );
 
   eul_cal u_cal (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .row_i       (lnk_row),
-    .cfg_i       (cal_cfg),
-    .tbl_req_i   (cal_tbl_req),
-    .tbl_rsp_o   (cal_tbl_rsp),
-    .copy_i      (cfg_copy),
-    .copy_done_o (cal_copy_done),
-    .clear_done_o(cal_clear_done),
-    .row_o       (tower_row)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .row_i       (lnk_row),
+      .cfg_i       (cal_cfg),
+      .tbl_req_i   (cal_tbl_req),
+      .tbl_rsp_o   (cal_tbl_rsp),
+      .copy_i      (cfg_copy),
+      .copy_done_o (cal_copy_done),
+      .clear_done_o(cal_clear_done),
+      .row_o       (tower_row)
   );
 
   eul_egc u_egc (
-    .clk_i (clk_i),
-    .rst_ni(rst_n),
-    .row_i (tower_row),
-    .cfg_i (egc_cfg),
-    .row_o (eg_row)
+      .clk_i (clk_i),
+      .rst_ni(rst_n),
+      .row_i (tower_row),
+      .cfg_i (egc_cfg),
+      .row_o (eg_row)
   );
 
   eul_jet u_jet (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .row_i    (tower_row),
-    .cfg_i    (jet_cfg),
-    .jet_row_o(jet_row),
-    .st_row_o (st_row)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .row_i    (tower_row),
+      .cfg_i    (jet_cfg),
+      .jet_row_o(jet_row),
+      .st_row_o (st_row)
   );
 
   eul_sum u_sum (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .tower_row_i(tower_row),
-    .jet_row_i  (jet_row),
-    .cfg_i      (sum_cfg),
-    .sums_o     (sums)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .tower_row_i(tower_row),
+      .jet_row_i  (jet_row),
+      .cfg_i      (sum_cfg),
+      .sums_o     (sums)
   );
 
   eul_muo u_muo (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .lnk_row_i(lnk_row),
-    .st_row_i (st_row),
-    .cfg_i    (muo_cfg),
-    .set_o    (muon_set)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .lnk_row_i(lnk_row),
+      .st_row_i (st_row),
+      .cfg_i    (muo_cfg),
+      .set_o    (muon_set)
   );
 
   eul_srt #(
-    .NumIn   (EgPerRow),
-    .NumOut  (NumEgSorted),
-    .NumInRows(NumRows),
-    .ItemW   ($bits(eg_cand_t)),
-    .KeyW    (EgEtW),
-    .OutCycle(TEgSorted - TEgcRow)
+      .NumIn    (EgPerRow),
+      .NumOut   (NumEgSorted),
+      .NumInRows(NumRows),
+      .ItemW    ($bits(eg_cand_t)),
+      .KeyW     (EgEtW),
+      .OutCycle (TEgSorted - TEgcRow)
   ) u_srt_eg (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .in_valid_i (eg_row.hdr.valid),
-    .in_row_i   (eg_row.hdr.row),
-    .in_tag_i   (eg_row.hdr.tag),
-    .in_item_i  (eg_row.cand),
-    .out_valid_o(eg_list.valid),
-    .out_tag_o  (eg_list.tag),
-    .out_item_o (eg_list.eg)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (eg_row.hdr.valid),
+      .in_row_i   (eg_row.hdr.row),
+      .in_tag_i   (eg_row.hdr.tag),
+      .in_item_i  (eg_row.cand),
+      .out_valid_o(eg_list.valid),
+      .out_tag_o  (eg_list.tag),
+      .out_item_o (eg_list.eg)
   );
 
   eul_srt #(
-    .NumIn   (JetsPerRow),
-    .NumOut  (NumJetSorted),
-    .NumInRows(NumRows),
-    .ItemW   ($bits(jet_t)),
-    .KeyW    (JetEtW),
-    .OutCycle(TJetSorted - TJetRow)
+      .NumIn    (JetsPerRow),
+      .NumOut   (NumJetSorted),
+      .NumInRows(NumRows),
+      .ItemW    ($bits(jet_t)),
+      .KeyW     (JetEtW),
+      .OutCycle (TJetSorted - TJetRow)
   ) u_srt_jet (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .in_valid_i (jet_row.hdr.valid),
-    .in_row_i   (jet_row.hdr.row),
-    .in_tag_i   (jet_row.hdr.tag),
-    .in_item_i  (jet_row.jet),
-    .out_valid_o(jet_list.valid),
-    .out_tag_o  (jet_list.tag),
-    .out_item_o (jet_list.jet)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (jet_row.hdr.valid),
+      .in_row_i   (jet_row.hdr.row),
+      .in_tag_i   (jet_row.hdr.tag),
+      .in_item_i  (jet_row.jet),
+      .out_valid_o(jet_list.valid),
+      .out_tag_o  (jet_list.tag),
+      .out_item_o (jet_list.jet)
   );
 
   eul_srt #(
-    .NumIn   (NumMuons),
-    .NumOut  (NumMuSorted),
-    .NumInRows(1),
-    .ItemW   ($bits(muon_t)),
-    .KeyW    (MuPtW),
-    .OutCycle(TMuSorted - TMuoSet)
+      .NumIn    (NumMuons),
+      .NumOut   (NumMuSorted),
+      .NumInRows(1),
+      .ItemW    ($bits(muon_t)),
+      .KeyW     (MuPtW),
+      .OutCycle (TMuSorted - TMuoSet)
   ) u_srt_mu (
-    .clk_i      (clk_i),
-    .rst_ni     (rst_n),
-    .in_valid_i (muon_set.hdr.valid),
-    .in_row_i   (muon_set.hdr.row),
-    .in_tag_i   (muon_set.hdr.tag),
-    .in_item_i  (muon_set.mu),
-    .out_valid_o(mu_list.valid),
-    .out_tag_o  (mu_list.tag),
-    .out_item_o (mu_list.mu)
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (muon_set.hdr.valid),
+      .in_row_i   (muon_set.hdr.row),
+      .in_tag_i   (muon_set.hdr.tag),
+      .in_item_i  (muon_set.mu),
+      .out_valid_o(mu_list.valid),
+      .out_tag_o  (mu_list.tag),
+      .out_item_o (mu_list.mu)
   );
 
   eul_trk u_trk (
-    .clk_i    (clk_i),
-    .rst_ni   (rst_n),
-    .lnk_row_i(lnk_row),
-    .eg_list_i(eg_list),
-    .cfg_i    (trk_cfg),
-    .eg_cat_o (eg_cat_list)
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .lnk_row_i(lnk_row),
+      .eg_list_i(eg_list),
+      .cfg_i    (trk_cfg),
+      .eg_cat_o (eg_cat_list)
   );
 
   eul_gdl u_gdl (
-    .clk_i       (clk_i),
-    .rst_ni      (rst_n),
-    .eg_i        (eg_cat_list),
-    .jet_i       (jet_list),
-    .mu_i        (mu_list),
-    .sums_i      (sums),
-    .cfg_i       (gdl_cfg),
-    .tbl_req_i   (gdl_tbl_req),
-    .tbl_rsp_o   (gdl_tbl_rsp),
-    .copy_i      (cfg_copy),
-    .copy_done_o (gdl_copy_done),
-    .clear_done_o(gdl_clear_done),
-    .ps_clear_i  (ctrl.ps_clear),
-    .algo_o      (algo_res),
-    .tvec_o      (tvec)
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .eg_i        (eg_cat_list),
+      .jet_i       (jet_list),
+      .mu_i        (mu_list),
+      .sums_i      (sums),
+      .cfg_i       (gdl_cfg),
+      .tbl_req_i   (gdl_tbl_req),
+      .tbl_rsp_o   (gdl_tbl_rsp),
+      .copy_i      (cfg_copy),
+      .copy_done_o (gdl_copy_done),
+      .clear_done_o(gdl_clear_done),
+      .ps_clear_i  (ctrl.ps_clear),
+      .algo_o      (algo_res),
+      .tvec_o      (tvec)
   );
 
   eul_tcs u_tcs (
-    .clk_i         (clk_i),
-    .rst_ni        (rst_n),
-    .strobe_i      (strobe_i),
-    .orbit_i       (orbit_i),
-    .resync_i      (resync_i),
-    .daq_busy_i    (daq_busy_i),
-    .derand_busy_i (derand_busy),
-    .lnk_ready_i   (lnk_ready),
-    .tables_ready_i(tables_ready),
-    .swap_req_i    (ctrl.swap_req),
-    .cnt_clear_i   (ctrl.cnt_clear),
-    .cfg_i         (tcs_cfg),
-    .algo_i        (algo_res),
-    .xing_o        (xing),
-    .decision_o    (decision),
-    .l1a_valid_o   (l1a_valid_o),
-    .l1a_accept_o  (l1a_accept_o),
-    .l1a_xnum_o    (l1a_xnum_o),
-    .l1a_algo_o    (l1a_algo_o),
-    .status_o      (tcs_status)
+      .clk_i         (clk_i),
+      .rst_ni        (rst_n),
+      .strobe_i      (strobe_i),
+      .orbit_i       (orbit_i),
+      .resync_i      (resync_i),
+      .daq_busy_i    (daq_busy_i),
+      .derand_busy_i (derand_busy),
+      .lnk_ready_i   (lnk_ready),
+      .tables_ready_i(tables_ready),
+      .swap_req_i    (ctrl.swap_req),
+      .cnt_clear_i   (ctrl.cnt_clear),
+      .cfg_i         (tcs_cfg),
+      .algo_i        (algo_res),
+      .xing_o        (xing),
+      .decision_o    (decision),
+      .l1a_valid_o   (l1a_valid_o),
+      .l1a_accept_o  (l1a_accept_o),
+      .l1a_xnum_o    (l1a_xnum_o),
+      .l1a_algo_o    (l1a_algo_o),
+      .status_o      (tcs_status)
   );
 
   eul_daq u_daq (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .tvec_i         (tvec),
-    .lane_err_i     (lane_err),
-    .decision_i     (decision),
-    .busy_o         (derand_busy),
-    .records_o      (records),
-    .m_axis_tvalid_o(m_axis_tvalid_o),
-    .m_axis_tready_i(m_axis_tready_i),
-    .m_axis_tdata_o (m_axis_tdata_o),
-    .m_axis_tlast_o (m_axis_tlast_o)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .tvec_i         (tvec),
+      .lane_err_i     (lane_err),
+      .decision_i     (decision),
+      .busy_o         (derand_busy),
+      .records_o      (records),
+      .m_axis_tvalid_o(m_axis_tvalid_o),
+      .m_axis_tready_i(m_axis_tready_i),
+      .m_axis_tdata_o (m_axis_tdata_o),
+      .m_axis_tlast_o (m_axis_tlast_o)
   );
 
   eul_csr u_csr (
-    .clk_i          (clk_i),
-    .rst_ni         (rst_n),
-    .psel_i         (psel_i),
-    .penable_i      (penable_i),
-    .pwrite_i       (pwrite_i),
-    .paddr_i        (paddr_i),
-    .pprot_i        (pprot_i),
-    .pwdata_i       (pwdata_i),
-    .pstrb_i        (pstrb_i),
-    .prdata_o       (prdata_o),
-    .pready_o       (pready_o),
-    .pslverr_o      (pslverr_o),
-    .cal_cfg_o      (cal_cfg),
-    .egc_cfg_o      (egc_cfg),
-    .jet_cfg_o      (jet_cfg),
-    .sum_cfg_o      (sum_cfg),
-    .trk_cfg_o      (trk_cfg),
-    .muo_cfg_o      (muo_cfg),
-    .gdl_cfg_o      (gdl_cfg),
-    .tcs_cfg_o      (tcs_cfg),
-    .cal_tbl_req_o  (cal_tbl_req),
-    .cal_tbl_rsp_i  (cal_tbl_rsp),
-    .gdl_tbl_req_o  (gdl_tbl_req),
-    .gdl_tbl_rsp_i  (gdl_tbl_rsp),
-    .copy_o         (cfg_copy),
-    .cal_copy_done_i(cal_copy_done),
-    .gdl_copy_done_i(gdl_copy_done),
-    .tables_ready_i (tables_ready),
-    .ctrl_o         (ctrl),
-    .lane_en_o      (lane_en),
-    .lane_err_clr_o (lane_err_clr),
-    .lane_status_i  (lane_status),
-    .lnk_ready_i    (lnk_ready),
-    .tcs_status_i   (tcs_status),
-    .derand_busy_i  (derand_busy),
-    .records_i      (records)
+      .clk_i          (clk_i),
+      .rst_ni         (rst_n),
+      .psel_i         (psel_i),
+      .penable_i      (penable_i),
+      .pwrite_i       (pwrite_i),
+      .paddr_i        (paddr_i),
+      .pprot_i        (pprot_i),
+      .pwdata_i       (pwdata_i),
+      .pstrb_i        (pstrb_i),
+      .prdata_o       (prdata_o),
+      .pready_o       (pready_o),
+      .pslverr_o      (pslverr_o),
+      .cal_cfg_o      (cal_cfg),
+      .egc_cfg_o      (egc_cfg),
+      .jet_cfg_o      (jet_cfg),
+      .sum_cfg_o      (sum_cfg),
+      .trk_cfg_o      (trk_cfg),
+      .muo_cfg_o      (muo_cfg),
+      .gdl_cfg_o      (gdl_cfg),
+      .tcs_cfg_o      (tcs_cfg),
+      .cal_tbl_req_o  (cal_tbl_req),
+      .cal_tbl_rsp_i  (cal_tbl_rsp),
+      .gdl_tbl_req_o  (gdl_tbl_req),
+      .gdl_tbl_rsp_i  (gdl_tbl_rsp),
+      .copy_o         (cfg_copy),
+      .cal_copy_done_i(cal_copy_done),
+      .gdl_copy_done_i(gdl_copy_done),
+      .tables_ready_i (tables_ready),
+      .ctrl_o         (ctrl),
+      .lane_en_o      (lane_en),
+      .lane_err_clr_o (lane_err_clr),
+      .lane_status_i  (lane_status),
+      .lnk_ready_i    (lnk_ready),
+      .tcs_status_i   (tcs_status),
+      .derand_busy_i  (derand_busy),
+      .records_i      (records)
   );
 
 endmodule
