@@ -2,18 +2,76 @@ Known issues
 ============
 
 Each entry is a known failure, an unmet target or a feature not yet built,
-with its reason.
+with its reason. No test of the regression list fails at present
+(``dv/tests/known_failing.txt`` is empty).
 
 Features not yet built
 ----------------------
 
 * Pair conditions (delta-eta, delta-phi and mass squared from cosh and cos
   tables over the leading objects) are not built. Condition types 4 to 7
-  evaluate to false.
+  evaluate to false, and the condition word and engine datapath leave room
+  for them.
 * The per-algorithm rate counters before and after prescale are not built.
+
+Targets not yet met or not yet measured
+---------------------------------------
+
+* 400 MHz is not demonstrated. ``make synth`` times the unbuffered netlist
+  before placement, where nets that fan out to hundreds of flops (the valid
+  pulses of the incoming lists in ``eul_gdl`` and ``eul_trk``, bank selects in
+  ``eul_csr``) give slacks of tens of nanoseconds that say nothing about the
+  placed design. Paths whose nets drive 64 loads or fewer met 2.5 ns in the
+  per-unit runs of ``eul_gdl`` and ``eul_trk``. A buffered timing run through
+  the OpenROAD flow has not been completed.
+* Some stages hold more than one adder and a select: the four-tower
+  carry-save add in the first stage of ``eul_jet`` and ``eul_sum``, the 32-bit
+  add of MET squared and MHT squared and the 32-bit threshold compares in
+  ``eul_sum``, the CRC update and compare in one stage of ``eul_lnk``, and the
+  gain multiply with saturation in ``eul_cal``. Their timing is argued, not
+  measured.
+* Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
+  against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
+  by ``make synth``. The block total (114,611) is well under the limit.
+* The condition and algorithm tables of ``eul_gdl`` are 8 rows of 1,024 bits
+  per bank, which map onto 92 register-file tiles of 32 rows, three quarters
+  of them unused. This costs area.
+
+Design notes that a user should know
+------------------------------------
+
+* ``eul_lnk`` forms link-ready from its own lock registers and the
+  ``LANE_EN`` and crossing registers of other units, without a register of
+  its own, to meet the cycle rule of the specification. The counter clear
+  also fans out to all 76 lane counters without a local register.
+* The sums and muon units assume crossings exactly ten cycles apart, which
+  the strobe rules guarantee. Assertions check it.
+* Reserved bits of table words read as 0, as for registers.
+
+Verification gaps
+-----------------
+
+* The e/gamma efficiency target is met with the menu of the
+  ``eg_efficiency`` test (pile-up value 4 per tower once four towers of a
+  ring are occupied, hadronic fraction 16/64, isolation 32/64, counted
+  occupancy 9 to 13%). Lighter pile-up settings gave 75 to 85% on the model,
+  so the figure depends on the menu.
+* The cycle at which trigger-enable rises is taken from the model, and the
+  harness checks independently only that no accept is made inside the guard.
+* The brute-force local-maximum checks take the set of lanes that took part
+  from the model.
+* Error-counter saturation at 65535, ``PS_CLEAR`` and ``CNT_CLEAR`` with
+  decisions in flight, and a stream transfer in the first cycle after reset
+  (no record can exist then) are not exercised.
+* ``pslverr_o`` is not compared where the model marks the response as open
+  (accesses inside the window of a swap's copy).
 
 Sign-off runs not yet in place
 ------------------------------
 
 * ``make coverage``, ``make formal`` and ``make mutants`` do not exist yet.
-* ``make pnr`` has not been run to completion on any unit.
+  Deliberate test bugs were applied by hand to copies of several units and
+  of the model during development, but they are not part of a committed
+  table.
+* ``make pnr`` has not been run to completion on any unit, and the
+  gate-level check of the synthesized netlist in Icarus has not been run.

@@ -1,0 +1,84 @@
+# Eulachon-L1T
+
+Eulachon-L1T is a single-chip Level-1 trigger decision processor in
+SystemVerilog for ASAP7 at 400 MHz. Every 25 ns crossing (ten cycles) it takes
+1,280 calorimeter towers, 80 tracks and 16 muons over 76 skewed lanes, finds
+isolated electrons, photons, jets, muons and energy sums, evaluates 64
+programmable algorithms, and issues one accept or reject at a fixed latency of
+96 cycles. Accepted events leave as 24-beat records on a 64-bit AXI4-Stream
+master, and an APB4 slave configures the block.
+
+```
+ 64 cal lanes -+              +-> eul_egc -> eul_srt(eg) -> eul_trk ---+
+  8 trk lanes -+-> eul_lnk -> eul_cal -> eul_jet -> eul_srt(jet) ------+-> eul_gdl -> eul_tcs -> L1A
+  4 muo lanes -+     |  |          |  \-> eul_muo -> eul_srt(mu) -------+      |           |
+                     |  |          +---> eul_sum <- (jet rows) ---------+      v           v
+                     |  +-> tracks to eul_trk                               eul_daq <-----+-> AXI4-Stream
+                     +----> muon words to eul_muo                eul_csr <-> APB4, every unit
+```
+
+## Documents
+
+| Document | Contents |
+| --- | --- |
+| `doc/interface.rst` | ports, lane frames, every processing rule, registers, tables, reset |
+| `doc/architecture.rst` | units, data flow, schedule, storage, configuration banks |
+| `doc/design_review.rst` | review findings with their failing cases and covering tests |
+| `doc/known_issues.rst` | known failures, unmet targets and features not yet built |
+| `include/eul_regs.h` | register map for software |
+
+## Features
+
+* 76 lane receivers with 16-entry elastic buffers absorbing 0 to 12 cycles of
+  skew, CRC-checked lock with bad-phase marks, CRC-16-CCITT and frame checks,
+  per-lane masking from the crossing after an error, status and counters.
+* Calorimeter decode, per-ring gain, dead and hot masks, occupancy that
+  excludes masked towers, per-ring pile-up subtraction.
+* E/gamma clusters at 3x3 local maxima with asymmetric ties, hadronic
+  fraction and 5x5 isolation cuts, phi wraparound.
+* Jets at local maxima of the central 2x2 super-tower sum, 4x4 window
+  energies with area-scaled pile-up subtraction.
+* ET, Ex, Ey, HT and jet vector sums, squared missing-energy thresholds.
+* Muons with pT codes, duplicate removal across lane boundaries and
+  isolation, in two candidate sets.
+* Three streaming rank sorters (12 e/gamma, 12 jets, 8 muons), track
+  matching with good, mismatch and no-track categories.
+* 128 conditions (object counts and sum bits) on 16 engines, 64 algorithms
+  with truth tables, exact fractional prescalers and masks.
+* Trigger-enable guard after reset and resync, orbit and crossing counters,
+  four trigger rules, DAQ-busy and derandomizer vetoes.
+* Eight-record derandomizer with busy at six, AXI4-Stream output.
+* Banks A and B for every register and table, swap at an orbit marker and
+  copy of the new active bank into the shadow bank.
+
+Pair conditions and rate counters are not built yet (see
+`doc/known_issues.rst`).
+
+## Building and testing
+
+The test command is `make lint elab test`, which `.ci/run` calls after
+installing its Debian packages and checking the tools.
+
+| Target | Action |
+| --- | --- |
+| `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL |
+| `make elab` | Yosys reads the design through slang and fails on latches, loops, undriven or multiply driven nets |
+| `make test` | the top-level regression (`dv/tests/cases/regression.txt`) and the unit testbenches, ending with `N passed, N failed` |
+| `make synth` | ASAP7 synthesis with flip-flop count per unit and an OpenSTA run (outside CI) |
+| `make pnr UNIT=<unit>` | OpenROAD flow on one unit (outside CI) |
+
+The testbench is a C++ Verilator harness (`dv/tb`) linked with one C++
+reference model of the chip (`dv/model`), written from the interface
+specification. Every decision, record and register response is compared with
+the model on every crossing. `eul_srt`, `eul_egc` and `eul_gdl` have
+testbenches of their own (`dv/srt`, `dv/egc`, `dv/gdl`).
+
+## Measured results
+
+| Figure | Result | Target | Measured by |
+| --- | --- | --- | --- |
+| L1A latency | 96 cycles on every crossing of every test | at most 100, constant | `make test` |
+| top-level regression | 85 runs of 18 tests, 0 failed | all pass | `make test` |
+| e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
+| flip-flops outside RAM macros | 114,611 | under 150,000 | `make synth` |
+| clock | not demonstrated (see known issues) | 400 MHz | `make synth` |
