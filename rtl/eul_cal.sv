@@ -192,19 +192,23 @@ module eul_cal
     end
   end
 
+  gain_t [1:0] row_gain;
+
+  always_comb begin
+    for (int p = 0; p < 2; p++) begin
+      logic [4:0] ring;
+      ring = {hdr_q[3].row, 1'b0} + 5'(p);
+      row_gain[p].em = cfg_i[hdr_q[3].tag.bank].em_gain[ring];
+      row_gain[p].had = cfg_i[hdr_q[3].tag.bank].had_gain[ring];
+    end
+  end
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       gain4_q <= '0;
     end else begin
-      for (int p = 0; p < 2; p++) begin
-        logic [4:0] ring;
-        gain_t gain;
-        ring = {hdr_q[3].row, 1'b0} + 5'(p);
-        gain.em = cfg_i[hdr_q[3].tag.bank].em_gain[ring];
-        gain.had = cfg_i[hdr_q[3].tag.bank].had_gain[ring];
-        for (int k = 0; k < NumGainCopies; k++) begin
-          gain4_q[k][p] <= gain;
-        end
+      for (int k = 0; k < NumGainCopies; k++) begin
+        gain4_q[k] <= row_gain;
       end
     end
   end

@@ -124,11 +124,31 @@ module eul_ram_1r1w #(
       end
     end
 
+    logic [Width-1:0] rdata_q;
+
     always_ff @(posedge clk_i) begin
       if (re_i) begin
-        rdata_o <= mem_q[raddr_i];
+        rdata_q <= mem_q[raddr_i];
       end
     end
+
+`ifdef SYNTHESIS
+    assign rdata_o = rdata_q;
+`else
+    // read data is defined only in the cycle after a read, as on the macros,
+    // so simulation shows garbage to a user that counts on it being held
+    logic read_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        read_q <= 1'b0;
+      end else begin
+        read_q <= re_i;
+      end
+    end
+
+    assign rdata_o = read_q ? rdata_q : ~rdata_q;
+`endif
 
   end
 
