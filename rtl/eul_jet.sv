@@ -357,36 +357,14 @@ module eul_jet
   end
 
   // input row stream
-  `EUL_ASSERT(RowInRange, row_i.hdr.valid |-> (row_i.hdr.row < RowW'(NumRows)))
-  `EUL_ASSERT(RowInStart, $rose(row_i.hdr.valid) |-> (row_i.hdr.row == '0))
-  `EUL_ASSERT(
-      RowInStep,
-      row_i.hdr.valid && (row_i.hdr.row != RowW'(LastRow)) |=> row_i.hdr.valid && (row_i.hdr.row == $past
-      (row_i.hdr.row) + RowW'(1)) && (row_i.hdr.tag == $past(row_i.hdr.tag)))
-  `EUL_ASSERT(
-      RowInWrap,
-      row_i.hdr.valid && (row_i.hdr.row == RowW'(LastRow)) |=> !row_i.hdr.valid || (row_i.hdr.row == '0))
-
-`ifndef SYNTHESIS
-  // the landing checks look back only as far as the reset
-  logic [5:0] since_reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_reset_q <= '0;
-    end else if (since_reset_q != '1) begin
-      since_reset_q <= since_reset_q + 1'b1;
-    end
-  end
-`endif
+  `EUL_ASSERT_ROWS(Row, row_i.hdr.valid, row_i.hdr.row, row_i.hdr.tag)
 
   // output slots
-  `EUL_ASSERT(StRowLands, (since_reset_q >= 6'(TStRow - TCalRow)) |-> (st_row_o.hdr == $past
-                          (row_i.hdr, TStRow - TCalRow)))
+  `EUL_SINCE_RESET(since_reset_q, 6)
+  `EUL_ASSERT_LANDS(StRowLands, st_row_o.hdr, row_i.hdr, TStRow - TCalRow)
   // fourteen-deep history is simulation only
   // verilator lint_off TICKCOUNT
-  `EUL_ASSERT(JetRowLands, (since_reset_q >= 6'(TJetRow - TCalRow)) |-> (jet_row_o.hdr == $past
-                           (row_i.hdr, TJetRow - TCalRow)))
+  `EUL_ASSERT_LANDS(JetRowLands, jet_row_o.hdr, row_i.hdr, TJetRow - TCalRow)
   // verilator lint_on TICKCOUNT
   `EUL_ASSERT(PeakNotPaired, et_hdr_q.valid |-> ((et_peak_q & (et_peak_q >> 1)) == '0))
 
