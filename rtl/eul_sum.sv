@@ -346,34 +346,13 @@ module eul_sum
   end
 
   // input row streams
-  `EUL_ASSERT(TowerRowInRange, tower_row_i.hdr.valid |-> (tower_row_i.hdr.row < RowW'(NumRows)))
-  `EUL_ASSERT(TowerRowInStart, $rose(tower_row_i.hdr.valid) |-> (tower_row_i.hdr.row == '0))
-  `EUL_ASSERT(
-      TowerRowInStep,
-      tower_row_i.hdr.valid && (tower_row_i.hdr.row != RowW'(LastRow)) |=> tower_row_i.hdr.valid && (tower_row_i.hdr.row == $past
-      (tower_row_i.hdr.row) + RowW'(1)) && (tower_row_i.hdr.tag == $past(tower_row_i.hdr.tag)))
-  `EUL_ASSERT(
-      TowerRowInWrap,
-      tower_row_i.hdr.valid && (tower_row_i.hdr.row == RowW'(LastRow)) |=> !tower_row_i.hdr.valid || (tower_row_i.hdr.row == '0))
+  `EUL_ASSERT_ROWS(TowerRow, tower_row_i.hdr.valid, tower_row_i.hdr.row, tower_row_i.hdr.tag)
 
-`ifndef SYNTHESIS
-  // the landing checks look back only as far as the reset
-  logic [5:0] since_reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_reset_q <= '0;
-    end else if (since_reset_q != '1) begin
-      since_reset_q <= since_reset_q + 1'b1;
-    end
-  end
-`endif
+  `EUL_SINCE_RESET(since_reset_q, 6)
 
   // verilator lint_off TICKCOUNT
   // the jet rows of a crossing follow its tower rows, and the sums follow both
-  `EUL_ASSERT(JetRowsFollowTowers,
-              (since_reset_q >= 6'(TJetRow - TCalRow)) |-> (jet_row_i.hdr == $past
-              (tower_row_i.hdr, TJetRow - TCalRow)))
+  `EUL_ASSERT_LANDS(JetRowsFollowTowers, jet_row_i.hdr, tower_row_i.hdr, TJetRow - TCalRow)
   `EUL_ASSERT(SumsLand, (since_reset_q >= 6'(TSums - TCalRow)) |-> (sums_o.valid == $past
                         (tower_row_i.hdr.valid && (tower_row_i.hdr.row == '0), TSums - TCalRow)))
   `EUL_ASSERT(SumsTag,
