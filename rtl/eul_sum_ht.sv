@@ -331,16 +331,7 @@ module eul_sum_ht
   assign mht2_o  = mht2_q;
 
   // input row stream
-  `EUL_ASSERT(JetRowInRange, jet_row_i.hdr.valid |-> (jet_row_i.hdr.row < RowW'(NumRows)))
-  `EUL_ASSERT(JetRowInStart, $rose(jet_row_i.hdr.valid) |-> (jet_row_i.hdr.row == '0))
-  `EUL_ASSERT(
-      JetRowInStep,
-      jet_row_i.hdr.valid && (jet_row_i.hdr.row != RowW'(LastRow)) |=> jet_row_i.hdr.valid && (jet_row_i.hdr.row == $past
-      (jet_row_i.hdr.row) + RowW'(1)) && (jet_row_i.hdr.tag == $past(jet_row_i.hdr.tag)))
-  `EUL_ASSERT(
-      JetRowInWrap,
-      jet_row_i.hdr.valid && (jet_row_i.hdr.row == RowW'(LastRow)) |=> !jet_row_i.hdr.valid || (jet_row_i.hdr.row == '0))
-
+  `EUL_ASSERT_ROWS(JetRow, jet_row_i.hdr.valid, jet_row_i.hdr.row, jet_row_i.hdr.tag)
 
   // a jet sits in its own slot
   for (genvar m = 0; m < JetsPerRow; m++) begin : gen_slot_check
