@@ -352,42 +352,15 @@ module eul_muo
   end
 
   // input row streams
-  `EUL_ASSERT(LnkRowInRange, lnk_row_i.hdr.valid |-> (lnk_row_i.hdr.row < RowW'(NumRows)))
-  `EUL_ASSERT(LnkRowInStart, $rose(lnk_row_i.hdr.valid) |-> (lnk_row_i.hdr.row == '0))
-  `EUL_ASSERT(
-      LnkRowInStep,
-      lnk_row_i.hdr.valid && (lnk_row_i.hdr.row != RowW'(LastRow)) |=> lnk_row_i.hdr.valid && (lnk_row_i.hdr.row == $past
-      (lnk_row_i.hdr.row) + RowW'(1)) && (lnk_row_i.hdr.tag == $past(lnk_row_i.hdr.tag)))
-  `EUL_ASSERT(
-      LnkRowInWrap,
-      lnk_row_i.hdr.valid && (lnk_row_i.hdr.row == RowW'(LastRow)) |=> !lnk_row_i.hdr.valid || (lnk_row_i.hdr.row == '0))
-  `EUL_ASSERT(StRowInRange, st_row_i.hdr.valid |-> (st_row_i.hdr.row < RowW'(NumRows)))
-  `EUL_ASSERT(StRowInStart, $rose(st_row_i.hdr.valid) |-> (st_row_i.hdr.row == '0))
-  `EUL_ASSERT(
-      StRowInStep,
-      st_row_i.hdr.valid && (st_row_i.hdr.row != RowW'(LastRow)) |=> st_row_i.hdr.valid && (st_row_i.hdr.row == $past
-      (st_row_i.hdr.row) + RowW'(1)) && (st_row_i.hdr.tag == $past(st_row_i.hdr.tag)))
-  `EUL_ASSERT(
-      StRowInWrap,
-      st_row_i.hdr.valid && (st_row_i.hdr.row == RowW'(LastRow)) |=> !st_row_i.hdr.valid || (st_row_i.hdr.row == '0))
+  `EUL_ASSERT_ROWS(LnkRow, lnk_row_i.hdr.valid, lnk_row_i.hdr.row, lnk_row_i.hdr.tag)
+  `EUL_ASSERT_ROWS(StRow, st_row_i.hdr.valid, st_row_i.hdr.row, st_row_i.hdr.tag)
 
   // every candidate of a crossing is complete before its first super-tower row
   `EUL_ASSERT(CandidatesBeforeIsolation,
               st_first |-> done_any_q && (set_tag_q[done_set_q] == st_row_i.hdr.tag))
   `EUL_ASSERT(SetHeldToOutput, near_valid_q |-> !(lnk_hi_word && (fill_set_q == near_set_q)))
 
-`ifndef SYNTHESIS
-  // the landing checks look back only as far as the reset
-  logic [5:0] since_reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_reset_q <= '0;
-    end else if (since_reset_q != '1) begin
-      since_reset_q <= since_reset_q + 1'b1;
-    end
-  end
-`endif
+  `EUL_SINCE_RESET(since_reset_q, 6)
 
   // verilator lint_off TICKCOUNT
   // the set lands a fixed number of cycles after both input streams
