@@ -252,30 +252,13 @@ module eul_cal
   assign row_o.occ   = occ6_q;
   assign row_o.tower = tower6_q;
 
-`ifndef SYNTHESIS
-  // the latency assertion looks back no further than the reset
-  logic [3:0] since_reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_reset_q <= '0;
-    end else if (!(&since_reset_q)) begin
-      since_reset_q <= since_reset_q + 1'b1;
-    end
-  end
-`endif
+  `EUL_SINCE_RESET(since_reset_q, 4)
 
   // verilator lint_off TICKCOUNT
   // a row held over the unit latency, in simulation only
-  `EUL_ASSERT(RowLands, since_reset_q > 4'(NumStages) && $past(row_i.hdr.valid, NumStages)
-                        |-> row_o.hdr.valid && row_o.hdr.row == $past(row_i.hdr.row, NumStages)
-                        && row_o.hdr.tag == $past(row_i.hdr.tag, NumStages))
+  `EUL_ASSERT_LANDS(RowLands, row_o.hdr, row_i.hdr, NumStages)
   // verilator lint_on TICKCOUNT
-  `EUL_ASSERT(
-      RowsAdvance,
-      row_i.hdr.valid && row_i.hdr.row != row_t'(NumRows - 1) |=> row_i.hdr.valid && row_i.hdr.row == $past
-      (row_i.hdr.row) + 1'b1 && row_i.hdr.tag == $past(row_i.hdr.tag))
-  `EUL_ASSERT(RowInRange, row_i.hdr.valid |-> row_i.hdr.row < row_t'(NumRows))
+  `EUL_ASSERT_ROWS(Row, row_i.hdr.valid, row_i.hdr.row, row_i.hdr.tag)
   `EUL_ASSERT(OccInRange,
               row_o.hdr.valid |-> row_o.occ[0] <= OccW'(NumCols) && row_o.occ[1] <= OccW'(NumCols))
 
