@@ -228,25 +228,10 @@ module eul_egc
   assign row_o = row_q;
 
   // rows of a crossing arrive back to back with one tag
-  `EUL_ASSERT(
-      RowsInOrder,
-      row_i.hdr.valid && (32'(row_i.hdr.row) + 1 < NumRows) |=> row_i.hdr.valid && (row_i.hdr.row == $past
-      (row_i.hdr.row) + row_t'(1)) && (row_i.hdr.tag == $past(row_i.hdr.tag)))
-  `EUL_ASSERT(RowInRange, row_i.hdr.valid |-> 32'(row_i.hdr.row) < NumRows)
+  `EUL_ASSERT_ROWS(Row, row_i.hdr.valid, row_i.hdr.row, row_i.hdr.tag)
 
-  // each row leaves exactly Latency cycles after it arrived, checked once the pipeline is past reset
-`ifndef SYNTHESIS
-  logic [3:0] warm_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      warm_q <= '0;
-    end else if (warm_q != 4'(Latency)) begin
-      warm_q <= warm_q + 4'd1;
-    end
-  end
-
-  `EUL_ASSERT(RowLatency, (warm_q == 4'(Latency)) |-> (row_o.hdr == $past(row_i.hdr, Latency)))
-`endif
+  // each row leaves exactly Latency cycles after it arrived
+  `EUL_SINCE_RESET(since_reset_q, 4)
+  `EUL_ASSERT_LANDS(RowLatency, row_o.hdr, row_i.hdr, Latency)
 
 endmodule
