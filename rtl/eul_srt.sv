@@ -148,10 +148,7 @@ module eul_srt
   end
 
   // rows of a crossing arrive back to back with one tag
-  `EUL_ASSERT(RowsInOrder,
-              in_valid_i && (32'(in_row_i) + 1 < NumInRows) |=> in_valid_i && (in_row_i == $past
-              (in_row_i) + row_t'(1)) && (in_tag_i == $past(in_tag_i)))
-  `EUL_ASSERT(RowInRange, in_valid_i |-> 32'(in_row_i) < NumInRows)
+  `EUL_ASSERT_ROWS(Row, in_valid_i, in_row_i, in_tag_i, NumInRows)
 
   // the list lands OutCycle after row 0 with its tag
   /* verilator lint_off TICKCOUNT */  // simulation check only
