@@ -361,29 +361,10 @@ module eul_trk
     end
   end
 
-`ifndef SYNTHESIS
-  // cycles since reset, so that the history checks never look back into it
-  int unsigned settled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settled_q <= 0;
-    end else if (settled_q <= Latency) begin
-      settled_q <= settled_q + 1;
-    end
-  end
-`endif
+  `EUL_SINCE_RESET(settled_q, 32)
 
   // row stream and schedule checks
-  `EUL_ASSERT(LnkRowStart, settled_q > 1 && lnk_row_i.hdr.valid && !$past(lnk_row_i.hdr.valid)
-                           |-> lnk_row_i.hdr.row == row_t'(0))
-  `EUL_ASSERT(LnkRowNext,
-              settled_q > 1 && $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
-              != row_t'(FrameWords - 1) |-> lnk_row_i.hdr.valid && lnk_row_i.hdr.row == $past
-              (lnk_row_i.hdr.row) + row_t'(1) && lnk_row_i.hdr.tag == $past(lnk_row_i.hdr.tag))
-  `EUL_ASSERT(LnkRowWrap,
-              settled_q > 1 && $past(lnk_row_i.hdr.valid) && $past(lnk_row_i.hdr.row)
-              == row_t'(FrameWords - 1) && lnk_row_i.hdr.valid |-> lnk_row_i.hdr.row == row_t'(0))
+  `EUL_ASSERT_ROWS(LnkRow, lnk_row_i.hdr.valid, lnk_row_i.hdr.row, lnk_row_i.hdr.tag, FrameWords)
   `EUL_ASSERT(ListWithRows,
               eg_list_i.valid |-> lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(RowAtList))
   `EUL_ASSERT(ListTagMatch, eg_list_i.valid |-> slot_tag_q[rslot] == eg_list_i.tag)
