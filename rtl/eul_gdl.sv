@@ -395,18 +395,7 @@ module eul_gdl
     end
   end
 
-`ifndef SYNTHESIS
-  // cycles since reset, so that the history checks never look back into it
-  int unsigned settled_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      settled_q <= 0;
-    end else if (settled_q <= AlgoLatency) begin
-      settled_q <= settled_q + 1;
-    end
-  end
-`endif
+  `EUL_SINCE_RESET(settled_q, 32)
 
   // input streams
   for (genvar k = 1; k < CyclesPerXing; k++) begin : g_spacing
