@@ -165,18 +165,7 @@ module eul_lnk
 
   assign lane_err_o = lane_err_q;
 
-`ifndef SYNTHESIS
-  // the latency assertions look back no further than the reset
-  logic [4:0] since_reset_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      since_reset_q <= '0;
-    end else if (!(&since_reset_q)) begin
-      since_reset_q <= since_reset_q + 1'b1;
-    end
-  end
-`endif
+  `EUL_SINCE_RESET(since_reset_q, 5)
 
   // verilator lint_off TICKCOUNT
   // a tag held over the crossing latency, in simulation only
@@ -187,10 +176,7 @@ module eul_lnk
                             |-> lane_err_o.valid && lane_err_o.tag == $past
                             (xing_i.tag, TLaneErr - 1))
   // verilator lint_on TICKCOUNT
-  `EUL_ASSERT(
-      RowsAdvance,
-      row_o.hdr.valid && row_o.hdr.row != LastRow |=> row_o.hdr.valid && row_o.hdr.row == $past
-      (row_o.hdr.row) + 1'b1 && row_o.hdr.tag == $past(row_o.hdr.tag))
+  `EUL_ASSERT_ROWS(Row, row_o.hdr.valid, row_o.hdr.row, row_o.hdr.tag)
   `EUL_ASSERT(LaneErrPulse, lane_err_o.valid |=> !lane_err_o.valid)
   `EUL_ASSERT(NoErrorAtOutput,
               err_out |-> !(|(frame_err & (frame_err_parity ^{NumLanes{~err_out_parity}}))))
