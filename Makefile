@@ -78,6 +78,7 @@ pnr:
 
 # tests: the runner comes from dv/tb.mk, unit testbenches from dv/<unit>/<unit>.mk
 -include dv/tb.mk
+-include dv/coverage.mk
 -include $(wildcard dv/*/*.mk)
 
 ifeq ($(wildcard dv/tb.mk),)

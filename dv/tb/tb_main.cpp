@@ -6,6 +6,12 @@
 
 #include "env.h"
 
+#if VM_COVERAGE
+#include <filesystem>
+
+#include "verilated_cov.h"
+#endif
+
 using namespace tb;
 
 namespace {
@@ -77,6 +83,13 @@ int main(int argc, char** argv) {
     checked = env.local_max_checked;
     assertions = env.assertion_failures();
     first_assertion = env.first_assertion();
+#if VM_COVERAGE
+    // one file per run beside the binary, because runs go in parallel and the
+    // counts live in the design's context, which goes with the environment
+    std::filesystem::path dir = std::filesystem::path(argv[0]).parent_path() / "dat";
+    std::filesystem::create_directories(dir);
+    VerilatedCov::write((dir / (opt.test + "." + std::to_string(opt.seed) + ".dat")).string());
+#endif
   } catch (const std::exception& e) {
     reason = std::string("exception: ") + e.what();
   }
