@@ -52,7 +52,7 @@ endef
 export COVERAGE_EXCLUDE
 
 define COVERAGE_REPORT
-import collections, os, re, sys
+import os, re, sys
 
 merged, summary, data_dir, cases, filelist, target = sys.argv[1:7]
 target = float(target)
