@@ -31,7 +31,7 @@
 `define EUL_SINCE_RESET(name, width, clk = clk_i, rst_n = rst_ni)
 `endif
 
-// row stream: rows 0 to rows-1 on consecutive cycles with one tag, then a gap or row 0
+// rows 0 to rows-1 of a crossing on consecutive cycles with one tag, then a gap or row 0
 `define EUL_ASSERT_ROWS(name, valid, row, tag, rows = NumRows, clk = clk_i, rst_n = rst_ni) \
   `EUL_ASSERT(name``InRange, (valid) |-> 32'(row) < (rows), clk, rst_n) \
   `EUL_ASSERT(name``InStart, $rose(valid) |-> (row) == '0, clk, rst_n) \
