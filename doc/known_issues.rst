@@ -69,9 +69,15 @@ Verification gaps
 Sign-off runs not yet in place
 ------------------------------
 
-* ``make coverage``, ``make formal`` and ``make mutants`` do not exist yet.
-  Deliberate test bugs were applied by hand to copies of several units and
-  of the model during development, but they are not part of a committed
-  table.
+* ``make formal`` and ``make mutants`` do not exist yet. Deliberate test
+  bugs were applied by hand to copies of several units and of the model
+  during development, but no RTL mutant table is committed.
+* ``make coverage`` runs outside CI. ``eul_cal`` reports 88.9% of its
+  branches against the 90% target, because Verilator records zero for an
+  ``if`` arm that ends in ``return`` (two arms that run millions of times).
+  The jet pile-up bin clamp at 15 and the clearing of bad-phase marks when
+  all ten phases are marked are not reached by any test. The RTL has no
+  cover points yet, and toggle, expression and FSM coverage are not
+  measured (see ``doc/coverage.rst``).
 * ``make pnr`` has not been run to completion on any unit, and the
   gate-level check of the synthesized netlist in Icarus has not been run.

@@ -64,6 +64,7 @@ installing its Debian packages and checking the tools.
 | `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL |
 | `make elab` | Yosys reads the design through slang and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | the top-level regression (`dv/tests/cases/regression.txt`) and the unit testbenches, ending with `N passed, N failed` |
+| `make coverage` | line and branch coverage of the top-level regression (outside CI) |
 | `make synth` | ASAP7 synthesis with flip-flop count per unit and an OpenSTA run (outside CI) |
 | `make pnr UNIT=<unit>` | OpenROAD flow on one unit (outside CI) |
 
@@ -80,5 +81,6 @@ testbenches of their own (`dv/srt`, `dv/egc`, `dv/gdl`).
 | L1A latency | 96 cycles on every crossing of every test | at most 100, constant | `make test` |
 | top-level regression | 85 runs of 18 tests, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
+| line and branch coverage, after exclusions | 100.0% of lines, 99.5% of branches | 90% | `make coverage` |
 | flip-flops outside RAM macros | 114,611 | under 150,000 | `make synth` |
 | clock | not demonstrated (see known issues) | 400 MHz | `make synth` |
