@@ -20,7 +20,7 @@ harness: $(HARNESS_BIN)
 HARNESS_LIB := $(HARNESS_DIR)/obj/Vdut__ALL.a
 VERILATOR_ROOT_DIR = $(shell verilator --getenv VERILATOR_ROOT)
 
-$(HARNESS_LIB): rtl/eul.f $(HARNESS_RTL) dv/tb.mk
+$(HARNESS_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/tb.mk
 	@mkdir -p $(HARNESS_DIR)
 	verilator --cc --build -j $(HARNESS_JOBS) --no-timing --assert \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
