@@ -13,7 +13,7 @@ COVERAGE_JOBS   ?= 4
 
 coverage-harness: $(COVERAGE_BIN)
 
-$(COVERAGE_LIB): rtl/eul.f $(HARNESS_RTL) dv/tb.mk dv/coverage.mk
+$(COVERAGE_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/tb.mk dv/coverage.mk
 	@mkdir -p $(COVERAGE_DIR)
 	verilator --cc --build -j $(COVERAGE_JOBS) --no-timing --assert \
 	  --coverage-line --coverage-user \
