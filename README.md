@@ -79,7 +79,7 @@ testbenches of their own (`dv/srt`, `dv/egc`, `dv/gdl`).
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test | at most 100, constant | `make test` |
-| top-level regression | 85 runs of 18 tests, 0 failed | all pass | `make test` |
+| regression | 85 top-level runs of 19 tests, the harness build and 4 unit testbenches: 90 passed, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
 | line and branch coverage, after exclusions | 100.0% of lines, 99.5% of branches | 90% | `make coverage` |
 | flip-flops outside RAM macros | 114,611 | under 150,000 | `make synth` |
