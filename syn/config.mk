@@ -34,5 +34,12 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 export ADDER_MAP_FILE :=
 
 export CORE_UTILIZATION = 40
+
+# eul_csr has 5,821 ports, more than the pin slots around a die at 40 percent
+# utilization, so its die is made larger
+ifeq ($(UNIT),eul_csr)
+export CORE_UTILIZATION = 20
+endif
+
 export PLACE_DENSITY = 0.60
 export NUM_CORES := $(shell nproc)
