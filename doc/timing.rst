@@ -187,7 +187,7 @@ unit alone. Placement density stays at 0.60.
    VERILOG_TOP_PARAMS="NumIn 16 NumOut 8 NumInRows 1 ItemW 34 KeyW 9 OutCycle 8"
 
 The electron and jet sorters (``u_srt_eg`` and ``u_srt_jet``, ten input
-rows of 32 and 12 items) were not run.
+rows of 32 and 16 items) were not run.
 
 Hold of ``eul_daq``
 -------------------
