@@ -17,13 +17,20 @@ Features not yet built
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* 400 MHz is not demonstrated. ``make synth`` times the unbuffered netlist
-  before placement, where nets that fan out to hundreds of flops (the valid
-  pulses of the incoming lists in ``eul_gdl`` and ``eul_trk``, bank selects in
-  ``eul_csr``) give slacks of tens of nanoseconds that say nothing about the
-  placed design. Paths whose nets drive 64 loads or fewer met 2.5 ns in the
-  per-unit runs of ``eul_gdl`` and ``eul_trk``. A buffered timing run through
-  the OpenROAD flow has not been completed.
+* 400 MHz is not demonstrated for the whole block. ``make synth`` times the
+  unbuffered netlist before placement, where nets that fan out to hundreds
+  of flops give slacks of tens of nanoseconds that say nothing about the
+  placed design. After placement and clock tree synthesis, ``eul_tcs``,
+  ``eul_trk``, ``eul_csr`` and the muon-shaped ``eul_srt`` meet setup at
+  2.5 ns, and ``eul_muo`` meets it after global placement
+  (``doc/timing.rst``). ``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet``,
+  ``eul_sum``, ``eul_gdl`` and the e/gamma and jet sorters have not been
+  through the flow.
+* Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at
+  -15.6 ps at the fast corner on flop-to-macro write data, and a hold margin
+  of 30 ps ran out of hold buffers. ``eul_trk`` keeps eight register-file
+  write-data endpoints at -5 to -7 ps at the slow corner after clock tree
+  synthesis. No unit other than ``eul_daq`` has been routed.
 * Some stages hold more than one adder and a select: the four-tower
   carry-save add in the first stage of ``eul_jet`` and ``eul_sum``, the 32-bit
   add of MET squared and MHT squared and the 32-bit threshold compares in
@@ -79,5 +86,5 @@ Sign-off runs not yet in place
   all ten phases are marked are not reached by any test. The RTL has no
   cover points yet, and toggle, expression and FSM coverage are not
   measured (see ``doc/coverage.rst``).
-* ``make pnr`` has not been run to completion on any unit, and the
-  gate-level check of the synthesized netlist in Icarus has not been run.
+* The gate-level check of the synthesized netlist in Icarus has not been
+  run.

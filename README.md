@@ -25,6 +25,8 @@ master, and an APB4 slave configures the block.
 | `doc/architecture.rst` | units, data flow, schedule, storage, configuration banks |
 | `doc/design_review.rst` | review findings with their failing cases and covering tests |
 | `doc/known_issues.rst` | known failures, unmet targets and features not yet built |
+| `doc/timing.rst` | placed timing of the units run through the OpenROAD flow |
+| `doc/coverage.rst` | line and branch coverage of the regression |
 | `include/eul_regs.h` | register map for software |
 
 ## Features
@@ -83,4 +85,5 @@ testbenches of their own (`dv/srt`, `dv/egc`, `dv/gdl`).
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
 | line and branch coverage, after exclusions | 100.0% of lines, 99.5% of branches | 90% | `make coverage` |
 | flip-flops outside RAM macros | 114,611 | under 150,000 | `make synth` |
-| clock | not demonstrated (see known issues) | 400 MHz | `make synth` |
+| setup at 2.5 ns after placement and clock tree | met by `eul_tcs`, `eul_trk`, `eul_csr`, `eul_srt` (muon shape), `eul_daq` (routed); other units not run (`doc/timing.rst`) | 400 MHz | `make pnr UNIT=<unit>` |
+| hold | not closed: `eul_daq` -15.6 ps routed, `eul_trk` -7.2 ps after clock tree | 0 | `make pnr UNIT=<unit>` |
