@@ -342,37 +342,28 @@ std::vector<int> sort_desc(const std::vector<uint32_t>& key, const std::vector<b
   return idx;
 }
 
-std::array<EgCand, kSortedEg> sort_egc(const EgcRows& rows) {
+// the valid objects of all rows in input order, stable-sorted by ET
+template <size_t N, class Rows>
+auto sort_rows(const Rows& rows) {
+  using Object = typename Rows::value_type::value_type;
   std::vector<uint32_t> key;
   std::vector<bool> valid;
-  std::vector<EgCand> flat;
+  std::vector<Object> flat;
   for (auto& row : rows)
-    for (auto& e : row) {
-      flat.push_back(e);
-      key.push_back(e.et);
-      valid.push_back(e.valid);
+    for (auto& object : row) {
+      flat.push_back(object);
+      key.push_back(object.et);
+      valid.push_back(object.valid);
     }
-  std::array<EgCand, kSortedEg> out{};
-  auto idx = sort_desc(key, valid, kSortedEg);
+  std::array<Object, N> out{};
+  auto idx = sort_desc(key, valid, int(N));
   for (size_t i = 0; i < idx.size(); ++i) out[i] = flat[idx[i]];
   return out;
 }
 
-std::array<Jet, kSortedJets> sort_jets(const JetRows& rows) {
-  std::vector<uint32_t> key;
-  std::vector<bool> valid;
-  std::vector<Jet> flat;
-  for (auto& row : rows)
-    for (auto& j : row) {
-      flat.push_back(j);
-      key.push_back(j.et);
-      valid.push_back(j.valid);
-    }
-  std::array<Jet, kSortedJets> out{};
-  auto idx = sort_desc(key, valid, kSortedJets);
-  for (size_t i = 0; i < idx.size(); ++i) out[i] = flat[idx[i]];
-  return out;
-}
+std::array<EgCand, kSortedEg> sort_egc(const EgcRows& rows) { return sort_rows<kSortedEg>(rows); }
+
+std::array<Jet, kSortedJets> sort_jets(const JetRows& rows) { return sort_rows<kSortedJets>(rows); }
 
 std::array<Muon, kSortedMuons> sort_muons(const MuonSet& mu) {
   std::vector<uint32_t> key;
