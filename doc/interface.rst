@@ -196,8 +196,8 @@ Trigger-enable is low after reset. For each crossing ``n``:
 * it is low if a resync is applied at ``n``;
 * otherwise it is high if it was high for crossing ``n-1``;
 * otherwise it is high if no resync was applied at ``n-1``, the link is
-  ready in cycle ``t_n - 1`` (see Lane lock) and every table clear after
-  reset has finished by then. The exception for ``n-1`` is needed because
+  ready in cycle ``t_n - 1`` (see Lane lock) and every table and rate
+  counter clear after reset has finished by then. The exception for ``n-1`` is needed because
   the locks of a resync applied at ``n-1`` are dropped only in cycle
   ``t_(n-1) + 14``, after readiness for ``n`` is sampled.
 
@@ -650,7 +650,9 @@ Decision
 Conditions
 ~~~~~~~~~~
 
-There are 128 conditions, each a 64-bit word from the condition table.
+There are 128 conditions, each a 192-bit word from the condition table.
+Bits ``[46:0]`` hold the type and the cuts of an object count condition,
+which are also the cuts of the first leg of a pair condition.
 
 .. list-table::
    :header-rows: 1
@@ -658,30 +660,115 @@ There are 128 conditions, each a 64-bit word from the condition table.
    * - Bits
      - Field
    * - ``[2:0]``
-     - type: 0 false, 1 object count, 2 sum bit, 3 true, 4 to 7 reserved
-       (false)
+     - type: 0 false, 1 object count, 2 sum bit, 3 true, 4 pair, 5 to 7
+       reserved (false)
    * - ``[4:3]``
-     - count: object, 0 e/gamma, 1 jet, 2 muon, 3 none (count 0)
+     - list A: 0 e/gamma, 1 jet, 2 muon, 3 none
    * - ``[20:5]``
-     - count: ET or pT threshold, ``et >= thr``
+     - list A: ET or pT threshold, ``et >= thr``
    * - ``[27:21]``
-     - count: eta minimum, in the object's own units
+     - list A: eta minimum, in the object's own units
    * - ``[34:28]``
-     - count: eta maximum
+     - list A: eta maximum
    * - ``[42:35]``
-     - count: selection; e/gamma: bit ``cat`` must be set; muons: bits
+     - list A: selection; e/gamma: bit ``cat`` must be set; muons: bits
        ``[3:0]`` minimum quality, bit 4 isolation required; jets: unused
    * - ``[46:43]``
      - count: minimum count
    * - ``[7:3]``
      - sum bit: index of the threshold bit
-   * - ``[63:47]``
+   * - ``[48:47]``
+     - pair: list B, coded as list A
+   * - ``[49]``, ``[50]``, ``[51]``
+     - pair: delta-eta, delta-phi and M2 window enables
+   * - ``[63:56]``
+     - pair: list B selection
+   * - ``[79:64]``
+     - pair: list B threshold
+   * - ``[86:80]``
+     - pair: list B eta minimum
+   * - ``[93:87]``
+     - pair: list B eta maximum
+   * - ``[103:96]``
+     - pair: delta-phi minimum
+   * - ``[111:104]``
+     - pair: delta-phi maximum
+   * - ``[118:112]``
+     - pair: delta-eta minimum
+   * - ``[125:119]``
+     - pair: delta-eta maximum
+   * - ``[159:128]``
+     - pair: M2 minimum
+   * - ``[191:160]``
+     - pair: M2 maximum
+   * - ``[55:52]``, ``[95:94]``, ``[127:126]``
      - reserved
 
-An object count condition is true when the number of valid objects in the
-sorted list passing the threshold, the eta window and the selection is at
-least the minimum count. Eta is the ring for e/gamma, the jet eta position
-for jets and the quarter-ring eta for muons.
+An object passes the cuts of a list when it is a valid entry of that sorted
+list, its ET (pT for muons) is at least the threshold, its eta in its own
+units is inside ``[eta minimum, eta maximum]`` and it meets the selection.
+Eta is the ring for e/gamma, the jet eta position for jets and the
+quarter-ring eta for muons. A list coded 3 has no objects.
+
+An object count condition is true when the number of objects of the whole
+sorted list A that pass list A's cuts is at least the minimum count.
+
+Pair conditions
+~~~~~~~~~~~~~~~
+
+A pair condition looks only at the leading four entries (0 to 3) of each
+sorted list, 12 objects in all. It is true when at least one pair of two
+distinct objects passes, one object from the leading four of list A and one
+from the leading four of list B. A pair passes when one object passes list
+A's cuts, the other passes list B's cuts, and the pair is inside every
+enabled window:
+
+* ``deta_min <= deta <= deta_max`` when the delta-eta window is enabled;
+* ``dphi_min <= dphi <= dphi_max`` when the delta-phi window is enabled;
+* ``M2_min <= M2 <= M2_max`` when the M2 window is enabled.
+
+When lists A and B are the same list, each unordered pair of two different
+entries is tested once, and it passes when either assignment of its two
+objects to the legs passes the cuts. An invalid entry never forms a pair.
+
+Pair kinematics use common positions in quarter units, a quarter ring
+(0.025 in eta, a ring being 0.1) and a quarter column (2pi/256 in phi):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Object
+     - Eta position ``y``
+     - Phi position ``p``
+   * - e/gamma at ring ``r``, column ``c``
+     - ``4r + 2``
+     - ``4c + 2``
+   * - jet at eta ``i``, phi ``j``
+     - ``8i``
+     - ``(8j + 8) mod 256``
+   * - muon
+     - its eta field
+     - its phi field
+
+For a pair of objects 1 and 2, ``deta = |y1 - y2|`` (0 to 127) and
+``dphi = min((p1 - p2) mod 256, (p2 - p1) mod 256)`` (0 to 128), so a pair
+across columns 63 and 0 is close in phi. The mass squared is
+
+``M2 = min(floor(E1 * E2 * (CH[deta] - CS[dphi]) / 512), 2^32 - 1)``
+
+where ``E`` is the ET of an e/gamma candidate or a jet and the pT of a
+muon, and the two constant tables are
+
+* ``CH[d] = round(1024 * cosh(0.025 * d))`` for ``d`` from 0 to 127
+  (1024 to 12272);
+* ``CS[q] = round(1024 * cos(2pi * q / 256))`` for ``q`` from 0 to 128, a
+  signed value (1024 to -1024).
+
+Rounding is to the nearest integer, halves away from zero.
+``CH[deta] - CS[dphi]`` is never negative. Because each table entry is within
+0.5 of its exact value, an unsaturated ``M2`` differs from the exact
+``2 * E1 * E2 * (cosh(0.025 * deta) - cos(2pi * dphi / 256))`` by at most
+``E1 * E2 / 512 + 1``.
 
 Algorithms
 ~~~~~~~~~~
@@ -720,6 +807,27 @@ when ``k`` or more accepts were issued in crossings ``n-w+1`` to ``n-1``. A
 window of 0 turns the rule off. Vetoed crossings with final OR 1 and
 trigger-enable high are counted in ``DEAD_CNT``. Accepts are counted in
 ``EVENT_CNT``.
+
+Rate counters
+~~~~~~~~~~~~~
+
+Every algorithm ``a`` has two 32-bit rate counters. ``RATE_PRE[a]`` counts
+the crossings in which its preliminary accept is 1, and ``RATE_POST[a]``
+counts the crossings in which that accept passes its prescaler. Both count
+before the mask, the trigger rules and the busy vetoes, so a masked
+algorithm is still counted. Because the preliminary accept is 0 when
+trigger-enable is low, such crossings are never counted. A crossing is
+counted when its L1A is issued, and the counters wrap modulo 2^32, so
+software takes rates from the difference of two reads.
+
+The counters are held in RAM, cleared by hardware after reset like the
+tables, and read through APB at ``0x8000`` (see Tables). A read whose setup
+phase is in cycle ``s`` returns the count over every crossing whose L1A was
+issued before cycle ``s`` and after the latest clear, and over no later
+crossing. The read waits (``pready_o`` low) until that value is available,
+at most 32 cycles after its setup phase, and also waits for the clear after
+reset. The counters are read-only, and they can be read while a swap is
+pending.
 
 Readout
 -------
@@ -838,7 +946,8 @@ Global registers
      - ``STATUS``
      - RO
      - 
-     - ``[0]`` active bank, ``[1]`` swap pending, ``[2]`` tables clearing,
+     - ``[0]`` active bank, ``[1]`` swap pending, ``[2]`` tables or rate
+       counters clearing,
        ``[3]`` trigger-enable of the latest crossing, ``[4]`` link ready,
        ``[5]`` derandomizer busy (six or more records held), ``[11:8]``
        records held
@@ -896,9 +1005,17 @@ Global registers
 
 CNT_CLEAR clears ``EVENT_CNT``, ``DEAD_CNT`` and the lane error counts. A
 counter read in the cycle of an increment returns the value before it.
-PS_CLEAR and CNT_CLEAR act two cycles after the write completes. Their order
-against a crossing whose decision is in flight is free, so software issues
-them while the algorithms and lanes concerned are idle. A write to
+Let the CTRL write complete in cycle ``c``. CNT_CLEAR acts at a crossing
+boundary of the decision stream: ``EVENT_CNT``, ``DEAD_CNT`` and the rate
+counters count exactly the crossings whose L1A is issued in cycle ``c + 2``
+or later, and crossings decided earlier are cleared with the old counts.
+The record's event number follows ``EVENT_CNT``. The lane error counts are
+cleared in cycle ``c + 2``, so a frame error taken in that cycle or later
+counts after the clear. PS_CLEAR also acts at a crossing boundary: every
+prescaler accumulator is 0 before the prescale step of the first crossing
+whose L1A is issued in cycle ``c + 14`` or later, and every earlier crossing
+uses and updates the accumulators as if there were no clear. Both hold with
+decisions in flight. A write to
 ``LANE_EN`` takes effect at the first word-0 read at least two cycles after
 the write completes. A SWAP write that completes in cycle ``c`` takes effect at the
 first crossing start at or after ``c + 2`` at which a marker is applied.
@@ -1020,15 +1137,30 @@ setup phase, including one made in the first cycle after reset.
      - word ``w = 16r + bin``: ``[7:0]`` EM value, ``[15:8]`` HAD value
    * - 0x6000 + 4w
      - ``GDL_COND``
-     - 256
-     - condition ``i``: bits ``[31:0]`` at ``w = 2i``, ``[63:32]`` at
-       ``2i+1``
+     - 1024
+     - condition ``i``: bits ``[32j+31:32j]`` at ``w = 8i + j`` for ``j``
+       from 0 to 5; words with ``j`` of 6 and 7 are reserved, read as 0 and ignore writes
    * - 0x7000 + 4w
      - ``GDL_ALGO``
      - 256
      - algorithm ``a`` at ``w = 4a + j``: ``j=0``: ``[6:0]`` c0,
        ``[14:8]`` c1, ``[22:16]`` c2, ``[30:24]`` c3; ``j=1``: ``[6:0]``
        veto; ``j=2``: truth table; ``j=3``: ``[23:0]`` prescale ``P``
+
+The rate counters are not configuration, so they have no banks. They sit
+outside the bank windows and are read-only:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Address
+     - Name
+     - Words
+     - Layout
+   * - 0x8000 + 4w
+     - ``RATE``
+     - 128
+     - ``RATE_PRE[a]`` at ``w = 2a``, ``RATE_POST[a]`` at ``w = 2a + 1``
 
 Swap
 ~~~~
@@ -1062,7 +1194,11 @@ Requests that meet
 * A swap against a write: writes during a pending swap end in an error, so
   they cannot race the copy.
 * A lane error clear against a new error on the same lane: the error wins.
-* A counter read against its increment: the read returns the value before.
+* A counter read against its increment: a register read returns the value
+  before, and a rate counter read returns the count over the crossings
+  whose L1A was issued before its setup phase.
+* CNT_CLEAR or PS_CLEAR against decisions in flight: each acts at the
+  crossing boundary given under Global registers.
 * A marker and a resync applied at the same crossing: both apply, and the
   marker does not end the resync's guard.
 * A table write in the first cycle after reset: it waits for the clear and
