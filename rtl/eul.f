@@ -32,7 +32,9 @@ rtl/eul_srt.sv
 rtl/eul_trk.sv
 // eul_gdl
 rtl/eul_gdl_pkg.sv
+rtl/eul_gdl_trig_pkg.sv
 rtl/eul_gdl_tbl.sv
+rtl/eul_gdl_pair.sv
 rtl/eul_gdl_eng.sv
 rtl/eul_gdl_algo.sv
 rtl/eul_gdl.sv

@@ -101,7 +101,7 @@ package eul_csr_pkg;
   localparam int unsigned CalPuWord0 = 'h200;
   localparam int unsigned CalPuWords = 320;
   localparam int unsigned GdlCondWord0 = 'h000;
-  localparam int unsigned GdlCondWords = 256;
+  localparam int unsigned GdlCondWords = 1024;
   localparam int unsigned GdlAlgoWord0 = 'h400;
   localparam int unsigned GdlAlgoWords = 256;
 

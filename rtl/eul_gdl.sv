@@ -6,6 +6,7 @@ module eul_gdl
 (
     input  logic               clk_i,
     input  logic               rst_ni,
+    input  eg_list_t           eg_list_i,
     input  eg_cat_list_t       eg_i,
     input  jet_list_t          jet_i,
     input  mu_list_t           mu_i,
@@ -25,6 +26,7 @@ module eul_gdl
   localparam int unsigned MuHold = (TEgCat - TMuSorted - 1) / CyclesPerXing + 1;
   localparam int unsigned JetHold = (TEgCat - TJetSorted - 1) / CyclesPerXing + 1;
   localparam int unsigned SumHold = (TEgCat - TSums - 1) / CyclesPerXing + 1;
+  localparam int unsigned MuPairHold = (PairStart - 2 - TMuSorted) / CyclesPerXing;
 
   // cycles after the e/gamma list at which each step loads
   localparam int unsigned StepTag = 10;
@@ -44,6 +46,10 @@ module eul_gdl
 
   if (TVector != TEgCat + 1) begin : g_vector_check
     $error("trigger vector is registered from the e/gamma list");
+  end
+
+  if (MuPairHold >= MuHold) begin : g_mu_pair_check
+    $error("the pair unit takes its muons from the held lists");
   end
 
   // held lists
@@ -139,30 +145,33 @@ module eul_gdl
     end
   end
 
-  // table access decode
+  // table access decode, the request is held by eul_csr until it is answered
   logic acc_algo;
   logic [TblRowIdxW-1:0] acc_row;
-  logic [TblColW-1:0] acc_col;
-  logic [31:0] acc_mask;
-  logic [31:0] acc_wdata;
+  logic [NumEngines-1:0][CondWords-1:0] cond_sel_q;
+  logic [AlgosPerRow-1:0][AlgoWords-1:0] algo_sel_q;
 
-  always_comb begin
-    acc_algo = tbl_req_i.addr[10];
-    if (acc_algo) begin
-      acc_row = tbl_req_i.addr[7:5];
-      acc_col = tbl_req_i.addr[4:0];
-      unique case (tbl_req_i.addr[1:0])
-        2'd0: acc_mask = AlgoMaskSel;
-        2'd1: acc_mask = AlgoMaskVeto;
-        2'd2: acc_mask = AlgoMaskTruth;
-        default: acc_mask = AlgoMaskScale;
-      endcase
+  assign acc_algo = tbl_req_i.addr[10];
+  assign acc_row  = acc_algo ? tbl_req_i.addr[7:5] : tbl_req_i.addr[5:3];
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      cond_sel_q <= '0;
+      algo_sel_q <= '0;
     end else begin
-      acc_row  = tbl_req_i.addr[3:1];
-      acc_col  = {tbl_req_i.addr[7:4], tbl_req_i.addr[0]};
-      acc_mask = tbl_req_i.addr[0] ? CondMaskHi : CondMaskLo;
+      for (int e = 0; e < NumEngines; e++) begin
+        for (int j = 0; j < CondWords; j++) begin
+          cond_sel_q[e][j] <= tbl_req_i.req && !acc_algo && (tbl_req_i.addr[9:6] == 4'(e)) &&
+              (tbl_req_i.addr[2:0] == CondWordIdxW'(j));
+        end
+      end
+      for (int a = 0; a < AlgosPerRow; a++) begin
+        for (int j = 0; j < AlgoWords; j++) begin
+          algo_sel_q[a][j] <= tbl_req_i.req && acc_algo && (tbl_req_i.addr[4:2] == 3'(a)) &&
+              (tbl_req_i.addr[1:0] == AlgoWordIdxW'(j));
+        end
+      end
     end
-    acc_wdata = tbl_req_i.wdata & acc_mask;
   end
 
   // condition table, row t holds condition 8e+t of every engine
@@ -170,8 +179,10 @@ module eul_gdl
   logic cond_rd_req;
   logic cond_valid;
   logic [TblRowIdxW-1:0] cond_row;
-  logic [TblRowW-1:0] cond_data;
-  logic cond_ack;
+  logic [CondRowW-1:0] cond_data;
+  logic cond_acc_valid;
+  logic [CondRowW-1:0] cond_acc_row;
+  cond_store_t [NumEngines-1:0] cond_wrow;
   logic [31:0] cond_rdata;
   logic cond_copy_done;
   logic cond_clear_done;
@@ -179,7 +190,27 @@ module eul_gdl
   assign cond_rd_en  = run_q && (phase_q < PhaseW'(TblRows));
   assign cond_rd_req = run_next && (phase_next < PhaseW'(TblRows));
 
-  eul_gdl_tbl u_cond_tbl (
+  // words 6 and 7 of a condition have no select, so they read 0 and keep the row on a write
+  always_comb begin
+    cond_rdata = '0;
+    for (int e = 0; e < NumEngines; e++) begin
+      logic [CondWords-1:0][31:0] words;
+      logic [CondWords-1:0][31:0] merged;
+      words  = cond_unpack(cond_acc_row[CondStoreW*e+:CondStoreW]);
+      merged = words;
+      for (int j = 0; j < CondWords; j++) begin
+        if (cond_sel_q[e][j]) begin
+          cond_rdata |= words[j];
+          merged[j] = tbl_req_i.wdata;
+        end
+      end
+      cond_wrow[e] = cond_pack(merged);
+    end
+  end
+
+  eul_gdl_tbl #(
+      .Width(CondRowW)
+  ) u_cond_tbl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rd_req_i    (cond_rd_req),
@@ -192,10 +223,9 @@ module eul_gdl
       .acc_bank_i  (tbl_req_i.bank),
       .acc_we_i    (tbl_req_i.we),
       .acc_row_i   (acc_row),
-      .acc_col_i   (acc_col),
-      .acc_wdata_i (acc_wdata),
-      .acc_ack_o   (cond_ack),
-      .acc_rdata_o (cond_rdata),
+      .acc_valid_o (cond_acc_valid),
+      .acc_row_o   (cond_acc_row),
+      .acc_wrow_i  (cond_wrow),
       .copy_i      (copy_i),
       .copy_done_o (cond_copy_done),
       .clear_done_o(cond_clear_done)
@@ -209,8 +239,10 @@ module eul_gdl
   logic [PhaseW-1:0] algo_phase_next;
   logic algo_valid;
   logic [TblRowIdxW-1:0] algo_row;
-  logic [TblRowW-1:0] algo_data;
-  logic algo_ack;
+  logic [AlgoRowW-1:0] algo_data;
+  logic algo_acc_valid;
+  logic [AlgoRowW-1:0] algo_acc_row;
+  algo_store_t [AlgosPerRow-1:0] algo_wrow;
   logic [31:0] algo_rdata;
   logic algo_copy_done;
   logic algo_clear_done;
@@ -221,7 +253,26 @@ module eul_gdl
   assign algo_rd_req = run_next && (phase_next >= PhaseW'(AlgoRowLag)) &&
                        (algo_phase_next < PhaseW'(TblRows));
 
-  eul_gdl_tbl u_algo_tbl (
+  always_comb begin
+    algo_rdata = '0;
+    for (int a = 0; a < AlgosPerRow; a++) begin
+      logic [AlgoWords-1:0][31:0] words;
+      logic [AlgoWords-1:0][31:0] merged;
+      words  = algo_unpack(algo_acc_row[AlgoStoreW*a+:AlgoStoreW]);
+      merged = words;
+      for (int j = 0; j < AlgoWords; j++) begin
+        if (algo_sel_q[a][j]) begin
+          algo_rdata |= words[j];
+          merged[j] = tbl_req_i.wdata;
+        end
+      end
+      algo_wrow[a] = algo_pack(merged);
+    end
+  end
+
+  eul_gdl_tbl #(
+      .Width(AlgoRowW)
+  ) u_algo_tbl (
       .clk_i       (clk_i),
       .rst_ni      (rst_ni),
       .rd_req_i    (algo_rd_req),
@@ -234,18 +285,33 @@ module eul_gdl
       .acc_bank_i  (tbl_req_i.bank),
       .acc_we_i    (tbl_req_i.we),
       .acc_row_i   (acc_row),
-      .acc_col_i   (acc_col),
-      .acc_wdata_i (acc_wdata),
-      .acc_ack_o   (algo_ack),
-      .acc_rdata_o (algo_rdata),
+      .acc_valid_o (algo_acc_valid),
+      .acc_row_o   (algo_acc_row),
+      .acc_wrow_i  (algo_wrow),
       .copy_i      (copy_i),
       .copy_done_o (algo_copy_done),
       .clear_done_o(algo_clear_done)
   );
 
-  // the table answering drives the data, the other holds zero
-  assign tbl_rsp_o.ack   = cond_ack | algo_ack;
-  assign tbl_rsp_o.rdata = cond_rdata | algo_rdata;
+  // answer one cycle after the row arrives
+  logic acc_ack_q;
+  logic [31:0] acc_rdata_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_ack_q   <= 1'b0;
+      acc_rdata_q <= '0;
+    end else begin
+      acc_ack_q   <= cond_acc_valid || algo_acc_valid;
+      acc_rdata_q <= '0;
+      if ((cond_acc_valid || algo_acc_valid) && !tbl_req_i.we) begin
+        acc_rdata_q <= cond_acc_valid ? cond_rdata : algo_rdata;
+      end
+    end
+  end
+
+  assign tbl_rsp_o.ack   = acc_ack_q;
+  assign tbl_rsp_o.rdata = acc_rdata_q;
 
   // copy and clear status
   logic cond_copied_q;
@@ -275,6 +341,20 @@ module eul_gdl
   assign copy_done_o  = copy_done_q;
   assign clear_done_o = clear_done_q;
 
+  // pair kinematics of the crossing, from the sorted lists
+  pair_set_t pair;
+  tag_t pair_tag;
+
+  eul_gdl_pair u_pair (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .eg_list_i (eg_list_i),
+      .jet_i     (jet_i),
+      .mu_i      (mu_q[MuPairHold]),
+      .pair_o    (pair),
+      .pair_tag_o(pair_tag)
+  );
+
   // condition engines
   // each engine keeps one copy of its condition bits per group of eight algorithms
   logic [AlgoGroups-1:0][NumEngines-1:0][CondsPerEngine-1:0] eng_cond;
@@ -296,11 +376,12 @@ module eul_gdl
         .rst_ni      (rst_ni),
         .word_valid_i(cond_valid),
         .word_row_i  (cond_row),
-        .word_i      (cond_data[64*e+:64]),
+        .word_i      (cond_data[CondStoreW*e+:CondStoreW]),
         .eg_i        (tvec_q.eg),
         .jet_i       (tvec_q.jet),
         .mu_i        (tvec_q.mu),
         .sum_bits_i  (tvec_q.sums.bits),
+        .pair_i      (pair),
         .cond_o      (eng_cond_out[e])
     );
   end
@@ -355,7 +436,7 @@ module eul_gdl
         .clk_i     (clk_i),
         .rst_ni    (rst_ni),
         .cfg_load_i(load_q[a]),
-        .cfg_i     (algo_data[128*Slot+:128]),
+        .cfg_i     (algo_unpack(algo_data[AlgoStoreW*Slot+:AlgoStoreW])),
         .select_i  (select_q[Group]),
         .cond_i    (eng_cond[Group]),
         .lookup_i  (lookup_q[Group]),
@@ -367,19 +448,22 @@ module eul_gdl
     );
   end
 
-  // mask, final OR and result
+  // mask, final OR and result; the mask of the crossing is held until the next one scales
   logic [NumAlgos-1:0] pre_q;
-  logic [NumAlgos-1:0] post_q;
+  logic [NumAlgos-1:0] pass_q;
+  logic [NumAlgos-1:0] post;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_q  <= '0;
-      post_q <= '0;
+      pass_q <= '0;
     end else if (step_q[StepPost-1]) begin
       pre_q  <= algo_pre;
-      post_q <= algo_pass & mask_q;
+      pass_q <= algo_pass;
     end
   end
+
+  assign post = pass_q & mask_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -388,9 +472,10 @@ module eul_gdl
       algo_o.valid <= step_q[StepOut-1];
       if (step_q[StepOut-1]) begin
         algo_o.tag <= algo_tag_q;
-        algo_o.final_or <= |post_q;
+        algo_o.final_or <= |post;
         algo_o.pre <= pre_q;
-        algo_o.post <= post_q;
+        algo_o.post <= post;
+        algo_o.pass <= pass_q;
       end
     end
   end
@@ -427,7 +512,19 @@ module eul_gdl
               algo_valid && algo_row == TblRowIdxW'(TblRows - 1) |-> step_q[TblRows+AlgoRowLag])
   `EUL_ASSERT(CondReadTimed, settled_q > 1 |-> cond_valid == $past(cond_rd_en))
   `EUL_ASSERT(AlgoReadTimed, settled_q > 1 |-> algo_valid == $past(algo_rd_en))
-  `EUL_ASSERT(TableAddr, tbl_req_i.req |-> tbl_req_i.addr[9:8] == 2'b00)
+  `EUL_ASSERT(TableAddr, tbl_req_i.req && tbl_req_i.addr[10] |-> tbl_req_i.addr[9:8] == 2'b00)
+  `EUL_ASSERT(OneTableAnswers, !(cond_acc_valid && algo_acc_valid))
+
+  // the engines read the kinematics of their own crossing, made from the same e/gamma objects
+  `EUL_ASSERT(PairTag, settled_q > 1 && $past(cond_valid) |-> pair_tag == tvec_q.tag)
+  // verilator lint_off TICKCOUNT
+  for (genvar k = 0; k < NumLead; k++) begin : g_eg_same
+    `EUL_ASSERT(EgListSame,
+                settled_q > TEgCat - TEgSorted && eg_i.valid |-> eg_i.eg[k].cand == $past(
+                    eg_list_i.eg[k], TEgCat - TEgSorted
+                ))
+  end
+  // verilator lint_on TICKCOUNT
   `EUL_ASSERT(CopyDoneOnce, copy_done_o |=> !copy_done_o)
 
 endmodule

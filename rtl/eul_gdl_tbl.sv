@@ -3,7 +3,9 @@
 module eul_gdl_tbl
   import eul_pkg::*;
   import eul_gdl_pkg::*;
-(
+#(
+    parameter int unsigned Width = 64
+) (
     input  logic                  clk_i,
     input  logic                  rst_ni,
     input  logic                  rd_req_i,
@@ -11,88 +13,71 @@ module eul_gdl_tbl
     input  logic                  rd_bank_i,
     output logic                  rd_valid_o,
     output logic [TblRowIdxW-1:0] rd_row_o,
-    output logic [   TblRowW-1:0] rd_data_o,
+    output logic [     Width-1:0] rd_data_o,
     input  logic                  acc_req_i,
     input  logic                  acc_bank_i,
     input  logic                  acc_we_i,
     input  logic [TblRowIdxW-1:0] acc_row_i,
-    input  logic [   TblColW-1:0] acc_col_i,
-    input  logic [          31:0] acc_wdata_i,
-    output logic                  acc_ack_o,
-    output logic [          31:0] acc_rdata_o,
+    output logic                  acc_valid_o,
+    output logic [     Width-1:0] acc_row_o,
+    input  logic [     Width-1:0] acc_wrow_i,
     input  logic                  copy_i,
     output logic                  copy_done_o,
     output logic                  clear_done_o
 );
 
   localparam logic [TblRowIdxW-1:0] LastRow = TblRowIdxW'(TblRows - 1);
-  localparam int unsigned NumWords = TblRowW / 32;
+  localparam int unsigned Depth = 2 * TblRows;
+  localparam int unsigned AddrW = TblRowIdxW + 1;
+  localparam logic [AddrW-1:0] LastAddr = AddrW'(Depth - 1);
+  localparam int unsigned NumWords = (Width + 31) / 32;
 
-  typedef enum logic [1:0] {
+  typedef enum logic [2:0] {
     AccIdle,
+    AccWait,
     AccIssue,
     AccRead,
     AccResp
   } acc_state_e;
 
-  typedef logic [NumWords-1:0][31:0] row_words_t;
-
   // clear of both banks after reset
   logic clear_done_q;
-  logic [TblRowIdxW-1:0] clear_row_q;
+  logic [AddrW-1:0] clear_addr_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       clear_done_q <= 1'b0;
-      clear_row_q  <= '0;
+      clear_addr_q <= '0;
     end else if (!clear_done_q) begin
-      clear_row_q  <= clear_row_q + TblRowIdxW'(1);
-      clear_done_q <= (clear_row_q == LastRow);
+      clear_addr_q <= clear_addr_q + AddrW'(1);
+      clear_done_q <= (clear_addr_q == LastAddr);
     end
   end
 
   assign clear_done_o = clear_done_q;
 
-  // word access, registered first, then the row is read and written back with one word replaced
+  // word access: it takes the read port in a cycle the pipeline leaves free,
+  // then writes the merged row back in the cycle its row arrives
   acc_state_e acc_state_q;
-  logic acc_start;
   logic acc_issue;
-  logic acc_bank_q;
-  logic acc_we_q;
-  logic [TblRowIdxW-1:0] acc_row_q;
-  logic [TblColW-1:0] acc_col_q;
-  logic [31:0] acc_wdata_q;
-  logic acc_ack_q;
-  logic [31:0] acc_rdata_q;
   logic acc_write;
-  row_words_t acc_row_data;
-  row_words_t acc_merged;
 
-  assign acc_start = (acc_state_q == AccIdle) && acc_req_i && clear_done_q;
-  assign acc_issue = (acc_state_q == AccIssue);
+  assign acc_issue = (acc_state_q == AccWait) && !rd_req_i;
+  assign acc_write = (acc_state_q == AccRead) && acc_we_i;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       acc_state_q <= AccIdle;
-      acc_bank_q  <= 1'b0;
-      acc_we_q    <= 1'b0;
-      acc_row_q   <= '0;
-      acc_col_q   <= '0;
-      acc_wdata_q <= '0;
-      acc_ack_q   <= 1'b0;
-      acc_rdata_q <= '0;
     end else begin
-      acc_ack_q   <= 1'b0;
-      acc_rdata_q <= '0;
       unique case (acc_state_q)
         AccIdle: begin
-          if (acc_start) begin
+          if (acc_req_i && clear_done_q) begin
+            acc_state_q <= AccWait;
+          end
+        end
+        AccWait: begin
+          if (acc_issue) begin
             acc_state_q <= AccIssue;
-            acc_bank_q  <= acc_bank_i;
-            acc_we_q    <= acc_we_i;
-            acc_row_q   <= acc_row_i;
-            acc_col_q   <= acc_col_i;
-            acc_wdata_q <= acc_wdata_i;
           end
         end
         AccIssue: begin
@@ -100,8 +85,6 @@ module eul_gdl_tbl
         end
         AccRead: begin
           acc_state_q <= AccResp;
-          acc_ack_q   <= 1'b1;
-          acc_rdata_q <= acc_we_q ? '0 : acc_row_data[acc_col_q];
         end
         default: begin
           acc_state_q <= AccIdle;
@@ -110,14 +93,7 @@ module eul_gdl_tbl
     end
   end
 
-  assign acc_ack_o   = acc_ack_q;
-  assign acc_rdata_o = acc_rdata_q;
-  assign acc_write   = (acc_state_q == AccRead) && acc_we_q;
-
-  always_comb begin
-    acc_merged = acc_row_data;
-    acc_merged[acc_col_q] = acc_wdata_q;
-  end
+  assign acc_valid_o = (acc_state_q == AccRead);
 
   // pipeline read, requested one cycle ahead so that the RAM pins are driven from flops
   logic rd_en_q;
@@ -189,107 +165,84 @@ module eul_gdl_tbl
   assign rd_valid_o  = rd_valid_q;
   assign rd_row_o    = rd_row_q;
 
-  // selects of the row-wide muxes, copied once per word to keep their fan-out low
-  logic [NumWords-1:0] rd_bank_word_q;
-  logic [NumWords-1:0] acc_bank_word_q;
+  // selects of the row-wide write mux, copied once per 32 bits to keep their fan-out low
   logic [NumWords-1:0] copy_word_q;
   logic [NumWords-1:0] clear_word_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      rd_bank_word_q <= '0;
-      acc_bank_word_q <= '0;
-      copy_word_q <= '0;
+      copy_word_q  <= '0;
       clear_word_q <= '1;
     end else begin
-      if (rd_en_q) begin
-        rd_bank_word_q <= {NumWords{rd_bank_now_q}};
-      end
-      if (acc_start) begin
-        acc_bank_word_q <= {NumWords{acc_bank_i}};
-      end
       copy_word_q <= {NumWords{rd_copy}};
-      if (clear_row_q == LastRow) begin
+      if (clear_addr_q == LastAddr) begin
         clear_word_q <= '0;
       end
     end
   end
 
-  // RAM controls, registered
-  logic [1:0] ram_we_q;
-  logic [1:0][TblRowIdxW-1:0] ram_waddr_q;
-  logic [1:0] ram_re_q;
-  logic [1:0][TblRowIdxW-1:0] ram_raddr_q;
-  row_words_t ram_wdata;
-  row_words_t [1:0] ram_rdata;
-  row_words_t rd_words;
+  // RAM controls, registered; both banks share one RAM, the bank is the top address bit
+  logic ram_we_q;
+  logic [AddrW-1:0] ram_waddr_q;
+  logic ram_re_q;
+  logic [AddrW-1:0] ram_raddr_q;
+  logic [Width-1:0] ram_rdata;
+  logic [Width-1:0] ram_wdata;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ram_we_q <= '1;
+      ram_we_q <= 1'b1;
       ram_waddr_q <= '0;
-      ram_re_q <= '0;
+      ram_re_q <= 1'b0;
       ram_raddr_q <= '0;
     end else begin
-      for (int b = 0; b < 2; b++) begin
-        ram_re_q[b] <= 1'b0;
-        ram_raddr_q[b] <= rd_row_i;
-        if (acc_start && (acc_bank_i == 1'(b))) begin
-          ram_re_q[b] <= 1'b1;
-          ram_raddr_q[b] <= acc_row_i;
-        end else if (rd_req_i && (rd_bank_i == 1'(b))) begin
-          ram_re_q[b] <= 1'b1;
-        end
+      ram_re_q <= rd_req_i || acc_issue;
+      ram_raddr_q <= rd_req_i ? {rd_bank_i, rd_row_i} : {acc_bank_i, acc_row_i};
 
-        ram_we_q[b] <= 1'b0;
-        ram_waddr_q[b] <= acc_row_q;
-        if (!clear_done_q) begin
-          ram_we_q[b] <= (clear_row_q != LastRow);
-          ram_waddr_q[b] <= clear_row_q + TblRowIdxW'(1);
-        end else if (rd_copy && (rd_bank_now_q != 1'(b))) begin
-          ram_we_q[b] <= 1'b1;
-          ram_waddr_q[b] <= rd_row_now_q;
-        end else if (acc_issue && acc_we_q && (acc_bank_q == 1'(b))) begin
-          ram_we_q[b] <= 1'b1;
-        end
+      ram_we_q <= 1'b0;
+      ram_waddr_q <= {acc_bank_i, acc_row_i};
+      if (!clear_done_q) begin
+        ram_we_q <= (clear_addr_q != LastAddr);
+        ram_waddr_q <= clear_addr_q + AddrW'(1);
+      end else if (rd_copy) begin
+        ram_we_q <= 1'b1;
+        ram_waddr_q <= {!rd_bank_now_q, rd_row_now_q};
+      end else if ((acc_state_q == AccIssue) && acc_we_i) begin
+        ram_we_q <= 1'b1;
       end
     end
   end
 
   always_comb begin
-    for (int w = 0; w < NumWords; w++) begin
-      rd_words[w] = ram_rdata[rd_bank_word_q[w]][w];
-      acc_row_data[w] = ram_rdata[acc_bank_word_q[w]][w];
-      ram_wdata[w] = copy_word_q[w] ? rd_words[w] : acc_merged[w];
-      if (clear_word_q[w]) begin
-        ram_wdata[w] = '0;
-      end
+    for (int b = 0; b < Width; b++) begin
+      ram_wdata[b] = !clear_word_q[b/32] && (copy_word_q[b/32] ? ram_rdata[b] : acc_wrow_i[b]);
     end
   end
 
-  assign rd_data_o = rd_words;
+  assign rd_data_o = ram_rdata;
+  assign acc_row_o = ram_rdata;
 
-  // one RAM per bank
-  for (genvar b = 0; b < 2; b++) begin : g_bank
-    eul_ram_1r1w #(
-        .Depth(TblRows),
-        .Width(TblRowW)
-    ) u_ram (
-        .clk_i  (clk_i),
-        .rst_ni (rst_ni),
-        .we_i   (ram_we_q[b]),
-        .waddr_i(ram_waddr_q[b]),
-        .wdata_i(ram_wdata),
-        .re_i   (ram_re_q[b]),
-        .raddr_i(ram_raddr_q[b]),
-        .rdata_o(ram_rdata[b])
-    );
-  end
+  eul_ram_1r1w #(
+      .Depth(Depth),
+      .Width(Width)
+  ) u_ram (
+      .clk_i  (clk_i),
+      .rst_ni (rst_ni),
+      .we_i   (ram_we_q),
+      .waddr_i(ram_waddr_q),
+      .wdata_i(ram_wdata),
+      .re_i   (ram_re_q),
+      .raddr_i(ram_raddr_q),
+      .rdata_o(ram_rdata)
+  );
 
-  // the pipeline reads the active bank and word accesses reach the shadow
-  `EUL_ASSERT(ReadPortFree, acc_start && rd_req_i |-> acc_bank_i != rd_bank_i)
-  `EUL_ASSERT(WriteKinds, ram_we_q != 2'b00 |-> !clear_done_q || copy_write || acc_write)
-  `EUL_ASSERT(ReadKinds, ram_re_q != 2'b00 |-> rd_en_q || acc_issue)
+  // the pipeline has the read port whenever it asks, and word accesses reach the shadow bank
+  `EUL_ASSERT(ReadPortShared, acc_issue |-> !rd_req_i)
+  `EUL_ASSERT(ShadowOnly, acc_write && rd_en_q |-> acc_bank_i != rd_bank_now_q)
+  `EUL_ASSERT(AccReqHeld, acc_state_q != AccIdle && acc_state_q != AccResp |-> acc_req_i && $stable
+                          (acc_bank_i) && $stable(acc_we_i) && $stable(acc_row_i))
+  `EUL_ASSERT(WriteKinds, ram_we_q |-> !clear_done_q || copy_write || acc_write)
+  `EUL_ASSERT(ReadKinds, ram_re_q |-> rd_en_q || acc_state_q == AccIssue)
   `EUL_ASSERT(CopyNoAccess, copy_write |-> !acc_write)
   `EUL_ASSERT(ClearWords, clear_word_q == {NumWords{!clear_done_q}})
   `EUL_ASSERT(CopyWords, copy_word_q == {NumWords{copy_write}})
@@ -299,6 +252,20 @@ module eul_gdl_tbl
       CopyRows,
       rd_copy_q && rd_valid_q && rd_row_q != LastRow |=> rd_copy_q && rd_valid_q && rd_row_q == $past
       (rd_row_q) + TblRowIdxW'(1))
-  `EUL_ASSERT(AckOneCycle, acc_ack_o |=> !acc_ack_o)
+
+`ifndef SYNTHESIS
+  // the pipeline reads at most eight rows back to back, so an access never waits a crossing
+  logic [3:0] acc_wait_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      acc_wait_q <= '0;
+    end else begin
+      acc_wait_q <= (acc_state_q == AccWait) ? acc_wait_q + 4'd1 : '0;
+    end
+  end
+
+  `EUL_ASSERT(AccWaitBound, acc_wait_q < 4'(CyclesPerXing))
+`endif
 
 endmodule

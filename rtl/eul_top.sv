@@ -221,6 +221,7 @@ module eul_top
   eul_gdl u_gdl (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
+      .eg_list_i   (eg_list),
       .eg_i        (eg_cat_list),
       .jet_i       (jet_list),
       .mu_i        (mu_list),
