@@ -4,13 +4,23 @@ module tb_gdl;
   localparam int NumXings = 600;
   // streams run a few crossings past the checked ones, as they never stop in the chip
   localparam int RunXings = NumXings + 8;
-  localparam int T0 = 6000;
+  localparam int T0 = 40000;
   localparam int XingsA = 250;
   localparam int XingsB = 150;
   localparam int ClearXing = 125;
+  // conditions Dir0 to Dir0 + 31 are directed pair conditions, each exposed alone by
+  // algorithm DirAlgo0 + d; every third crossing is a directed scenario
+  localparam int Dir0 = 64;
+  localparam int NumDirFixed = 20;
+  localparam int NumDir = 32;
+  localparam int DirAlgo0 = 32;
+  localparam int NumScenarios = 41;
+  localparam longint M2Max = 64'h0000_0000_FFFF_FFFF;
+  localparam real Pi = 3.14159265358979323846;
 
   logic clk = 1'b0;
   logic rst_n = 1'b0;
+  eg_list_t eg_list;
   eg_cat_list_t eg;
   jet_list_t jet;
   mu_list_t mu;
@@ -28,6 +38,7 @@ module tb_gdl;
   eul_gdl dut (
       .clk_i       (clk),
       .rst_ni      (rst_n),
+      .eg_list_i   (eg_list),
       .eg_i        (eg),
       .jet_i       (jet),
       .mu_i        (mu),
@@ -46,7 +57,7 @@ module tb_gdl;
   always #5 clk = ~clk;
 
   // tables as written, one image per bank
-  logic [63:0] cond_img[2][128];
+  logic [191:0] cond_img[2][128];
   logic [31:0] algo_img[2][256];
 
   // stimulus of every crossing
@@ -55,6 +66,7 @@ module tb_gdl;
   jet_t [NumJetSorted-1:0] jets[RunXings];
   muon_t [NumMuSorted-1:0] mus[RunXings];
   sums_t sumv[RunXings];
+  int scen[RunXings];
 
   // prescale state of the reference, and clears applied before crossing n
   longint acc[64];
@@ -67,6 +79,11 @@ module tb_gdl;
   int passes = 0;
   int pres = 0;
   int accepts = 0;
+  int pair_true = 0;
+  int pair_false = 0;
+  int directed_checked = 0;
+  int scen_seen[NumScenarios];
+  longint m2_cfg[5];
   string case_fail[string];
 
   function automatic void fail(string name, string why);
@@ -74,55 +91,139 @@ module tb_gdl;
     fails++;
   endfunction
 
+  // constant tables and mass of the pair rules
+  function automatic longint round_away(real x);
+    return (x >= 0.0) ? longint'($floor(x + 0.5)) : -longint'($floor(-x + 0.5));
+  endfunction
+
+  function automatic longint cosh_tbl(int d);
+    return round_away(1024.0 * $cosh(0.025 * d));
+  endfunction
+
+  function automatic longint cos_tbl(int q);
+    return round_away(1024.0 * $cos(2.0 * Pi * q / 256.0));
+  endfunction
+
+  function automatic longint mass2(longint e1, longint e2, int deta, int dphi);
+    longint v;
+    v = e1 * e2 * (cosh_tbl(deta) - cos_tbl(dphi)) / 512;
+    return (v > M2Max) ? M2Max : v;
+  endfunction
+
+  // one list entry in common terms, list 3 has no objects
+  typedef struct {
+    bit valid;
+    longint e;
+    int eta;
+    int y;
+    int p;
+    int cat;
+    int quality;
+    bit iso;
+  } obj_t;
+
+  function automatic obj_t obj_of(int n, int list, int k);
+    obj_t o;
+    o = '{valid: 0, e: 0, eta: 0, y: 0, p: 0, cat: 0, quality: 0, iso: 0};
+    if (list == 0 && k < NumEgSorted) begin
+      o.valid = egs[n][k].cand.valid;
+      o.e = longint'(egs[n][k].cand.et);
+      o.eta = int'(egs[n][k].cand.eta);
+      o.y = 4 * o.eta + 2;
+      o.p = 4 * int'(egs[n][k].cand.phi) + 2;
+      o.cat = int'(egs[n][k].cat);
+    end else if (list == 1 && k < NumJetSorted) begin
+      o.valid = jets[n][k].valid;
+      o.e = longint'(jets[n][k].et);
+      o.eta = int'(jets[n][k].eta);
+      o.y = 8 * o.eta;
+      o.p = (8 * int'(jets[n][k].phi) + 8) % 256;
+    end else if (list == 2 && k < NumMuSorted) begin
+      o.valid = mus[n][k].valid;
+      o.e = longint'(mus[n][k].pt);
+      o.eta = int'(mus[n][k].eta);
+      o.y = o.eta;
+      o.p = int'(mus[n][k].phi);
+      o.quality = int'(mus[n][k].quality);
+      o.iso = mus[n][k].iso;
+    end
+    return o;
+  endfunction
+
+  function automatic bit obj_pass(obj_t o, int list, int thr, int emin, int emax, int sel);
+    if (!o.valid || o.e < thr || o.eta < emin || o.eta > emax) return 0;
+    if (list == 0) return ((sel >> o.cat) & 1) == 1;
+    if (list == 2) return o.quality >= (sel & 15) && (o.iso || ((sel >> 4) & 1) == 0);
+    return 1;
+  endfunction
+
+  function automatic bit pair_ref(int n, logic [191:0] w);
+    int la, lb;
+    la = int'(w[4:3]);
+    lb = int'(w[48:47]);
+    for (int i = 0; i < 4; i++) begin
+      for (int j = 0; j < 4; j++) begin
+        obj_t a, b;
+        int deta, dphi, d;
+        longint m2;
+        if (la == lb && i == j) continue;
+        a = obj_of(n, la, i);
+        b = obj_of(n, lb, j);
+        if (!obj_pass(a, la, int'(w[20:5]), int'(w[27:21]), int'(w[34:28]), int'(w[42:35])))
+          continue;
+        if (!obj_pass(b, lb, int'(w[79:64]), int'(w[86:80]), int'(w[93:87]), int'(w[63:56])))
+          continue;
+        deta = (a.y > b.y) ? a.y - b.y : b.y - a.y;
+        d = (a.p - b.p + 256) % 256;
+        dphi = (d <= 128) ? d : 256 - d;
+        if (w[49] && (deta < int'(w[118:112]) || deta > int'(w[125:119]))) continue;
+        if (w[50] && (dphi < int'(w[103:96]) || dphi > int'(w[111:104]))) continue;
+        if (w[51]) begin
+          m2 = mass2(a.e, b.e, deta, dphi);
+          if (m2 < longint'(w[159:128]) || m2 > longint'(w[191:160])) continue;
+        end
+        return 1;
+      end
+    end
+    return 0;
+  endfunction
+
   // reference for one condition
   function automatic bit cond_ref(int n, int i);
-    logic [63:0] w;
-    int kind, obj, thr, emin, emax, sel, minc, cnt;
+    logic [191:0] w;
+    int cnt, list, size;
     w = cond_img[tags[n].bank][i];
-    kind = int'(w[2:0]);
-    obj = int'(w[4:3]);
-    thr = int'(w[20:5]);
-    emin = int'(w[27:21]);
-    emax = int'(w[34:28]);
-    sel = int'(w[42:35]);
-    minc = int'(w[46:43]);
-    case (kind)
+    list = int'(w[4:3]);
+    case (int'(w[2:0]))
       0: return 0;
       3: return 1;
       2: return sumv[n].bits[w[7:3]];
       1: begin
         cnt = 0;
-        if (obj == 0) begin
-          for (int k = 0; k < NumEgSorted; k++) begin
-            if (egs[n][k].cand.valid && int'(egs[n][k].cand.et) >= thr &&
-                int'(egs[n][k].cand.eta) >= emin && int'(egs[n][k].cand.eta) <= emax &&
-                ((sel >> int'(egs[n][k].cat)) & 1) == 1)
-              cnt++;
-          end
-        end else if (obj == 1) begin
-          for (int k = 0; k < NumJetSorted; k++) begin
-            if (jets[n][k].valid && int'(jets[n][k].et) >= thr && int'(jets[n][k].eta) >= emin &&
-                int'(jets[n][k].eta) <= emax)
-              cnt++;
-          end
-        end else if (obj == 2) begin
-          for (int k = 0; k < NumMuSorted; k++) begin
-            if (mus[n][k].valid && int'(mus[n][k].pt) >= thr && int'(mus[n][k].eta) >= emin &&
-                int'(mus[n][k].eta) <= emax && int'(mus[n][k].quality) >= (sel & 15) &&
-                (mus[n][k].iso || ((sel >> 4) & 1) == 0))
-              cnt++;
-          end
+        size = (list == 2) ? NumMuSorted : NumEgSorted;
+        for (int k = 0; k < size; k++) begin
+          if (obj_pass(obj_of(n, list, k), list, int'(w[20:5]), int'(w[27:21]), int'(w[34:28]),
+                       int'(w[42:35])))
+            cnt++;
         end
-        return cnt >= minc;
+        return cnt >= int'(w[46:43]);
       end
+      4: return pair_ref(n, w);
       default: return 0;
     endcase
   endfunction
 
   // reference for the algorithms of crossing n, updates the prescale state
-  function automatic void algo_ref(int n, output logic [63:0] pre, output logic [63:0] post);
+  function automatic void algo_ref(int n, output logic [63:0] pre, output logic [63:0] pass,
+                                   output logic [63:0] post);
     bit c[128];
-    for (int i = 0; i < 128; i++) c[i] = cond_ref(n, i);
+    for (int i = 0; i < 128; i++) begin
+      c[i] = cond_ref(n, i);
+      if (cond_img[tags[n].bank][i][2:0] == 3'd4) begin
+        if (c[i]) pair_true++;
+        else pair_false++;
+      end
+    end
     for (int a = 0; a < 64; a++) begin
       int b, idx;
       longint p;
@@ -134,28 +235,87 @@ module tb_gdl;
         c[algo_img[b][4*a][14:8]],
         c[algo_img[b][4*a][6:0]]
       };
-      pre[a] = algo_img[b][4*a+2][idx] & tags[n].trig_en;
-      post[a] = 1'b0;
+      pre[a]  = algo_img[b][4*a+2][idx] & tags[n].trig_en;
+      pass[a] = 1'b0;
       p = longint'(algo_img[b][4*a+3][23:0]);
       if (pre[a] && p != 0) begin
         if (p < 256) p = 256;
         acc[a] = acc[a] + 256;
         if (acc[a] >= p) begin
-          post[a] = 1'b1;
-          acc[a] = acc[a] - p;
+          pass[a] = 1'b1;
+          acc[a]  = acc[a] - p;
         end
       end
-      post[a] = post[a] & cfg[b].algo_mask[a];
+      post[a] = pass[a] & cfg[b].algo_mask[a];
     end
   endfunction
 
-  // random contents
-  function automatic logic [63:0] rand_cond();
-    logic [63:0] w;
+  // condition words
+  function automatic int any_sel(int list);
+    return (list == 0) ? 7 : 0;
+  endfunction
+
+  function automatic logic [191:0] pair_word(int la, int lb, bit deta_en, int deta_min,
+                                             int deta_max, bit dphi_en, int dphi_min,
+                                             int dphi_max, bit m2_en, longint m2_min,
+                                             longint m2_max);
+    logic [191:0] w;
+    w = '0;
+    w[2:0] = 3'd4;
+    w[4:3] = 2'(la);
+    w[27:21] = 7'd0;
+    w[34:28] = 7'd127;
+    w[42:35] = 8'(any_sel(la));
+    w[48:47] = 2'(lb);
+    w[49] = deta_en;
+    w[50] = dphi_en;
+    w[51] = m2_en;
+    w[63:56] = 8'(any_sel(lb));
+    w[93:87] = 7'd127;
+    w[103:96] = 8'(dphi_min);
+    w[111:104] = 8'(dphi_max);
+    w[118:112] = 7'(deta_min);
+    w[125:119] = 7'(deta_max);
+    w[159:128] = 32'(m2_min);
+    w[191:160] = 32'(m2_max);
+    return w;
+  endfunction
+
+  function automatic logic [191:0] rand_pair();
+    logic [191:0] w;
+    int dmin, pmin;
+    longint mmin;
+    dmin = $urandom_range(0, 24);
+    pmin = $urandom_range(0, 48);
+    mmin = longint'($urandom_range(0, 200000));
+    w = pair_word($urandom_range(0, 9) == 0 ? 3 : $urandom_range(0, 2), $urandom_range(0, 2),
+                  1'($urandom_range(0, 1)), dmin, dmin + $urandom_range(0, 70),
+                  1'($urandom_range(0, 1)), pmin, pmin + $urandom_range(0, 100),
+                  1'($urandom_range(0, 1)), mmin, mmin + longint'($urandom_range(0, 4000000)));
+    w[20:5]  = 16'($urandom_range(0, 150));
+    w[79:64] = 16'($urandom_range(0, 150));
+    if ($urandom_range(0, 3) == 0) begin
+      w[27:21] = 7'($urandom_range(0, 10));
+      w[34:28] = 7'($urandom_range(10, 80));
+      w[86:80] = 7'($urandom_range(0, 10));
+      w[93:87] = 7'($urandom_range(10, 80));
+      w[42:35] = 8'($urandom);
+      w[63:56] = 8'($urandom);
+    end
+    // reserved bits are written too, and must read back as 0
+    w[55:52]   = 4'($urandom);
+    w[95:94]   = 2'($urandom);
+    w[127:126] = 2'($urandom);
+    return w;
+  endfunction
+
+  function automatic logic [191:0] rand_cond();
+    logic [191:0] w;
     int r;
-    w = {$urandom, $urandom};
-    r = $urandom_range(0, 19);
-    w[2:0] = r < 12 ? 3'd1 : r < 15 ? 3'd2 : r < 17 ? 3'd3 : r < 18 ? 3'd0 : 3'($urandom_range(4, 7));
+    r = $urandom_range(0, 23);
+    if (r >= 19) return rand_pair();
+    w = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+    w[2:0] = r < 12 ? 3'd1 : r < 15 ? 3'd2 : r < 17 ? 3'd3 : r < 18 ? 3'd0 : 3'($urandom_range(5, 7));
     if (w[2:0] == 3'd1) begin
       w[4:3] = 2'($urandom_range(0, 3));
       w[20:5] = 16'($urandom_range(0, 300));
@@ -164,6 +324,236 @@ module tb_gdl;
       w[46:43] = 4'($urandom_range(0, 5));
     end
     return w;
+  endfunction
+
+  // directed pair conditions, see the scenarios below
+  function automatic logic [191:0] dir_cond(int d);
+    logic [191:0] w;
+    case (d)
+      0: w = pair_word(0, 0, 1, 8, 12, 0, 0, 0, 0, 0, 0);
+      1: w = pair_word(0, 0, 0, 0, 0, 1, 0, 4, 0, 0, 0);
+      2: w = pair_word(2, 2, 1, 10, 20, 0, 0, 0, 0, 0, 0);
+      3: w = pair_word(2, 2, 0, 0, 0, 1, 30, 40, 0, 0, 0);
+      4: w = pair_word(2, 2, 0, 0, 0, 0, 0, 0, 1, m2_cfg[1], m2_cfg[3]);
+      5: w = pair_word(2, 2, 0, 0, 0, 0, 0, 0, 1, m2_cfg[1] + 1, m2_cfg[3] - 1);
+      6: w = pair_word(1, 1, 0, 0, 0, 0, 0, 0, 1, M2Max, M2Max);
+      7: w = pair_word(1, 1, 0, 0, 0, 0, 0, 0, 1, 0, M2Max - 1);
+      8: w = pair_word(0, 1, 0, 0, 0, 1, 16, 32, 0, 0, 0);
+      9: begin
+        w = pair_word(1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        w[20:5]  = 16'd50;
+        w[79:64] = 16'd30;
+      end
+      10: w = pair_word(0, 2, 1, 3, 5, 0, 0, 0, 0, 0, 0);
+      11: w = pair_word(1, 2, 0, 0, 0, 1, 0, 8, 1, 0, 1000000);
+      12: begin
+        w = pair_word(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        w[20:5] = 16'd100;
+      end
+      13: w = pair_word(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      14: w = pair_word(3, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      15: w = pair_word(2, 0, 1, 0, 2, 0, 0, 0, 0, 0, 0);
+      16: w = pair_word(2, 2, 1, 0, 127, 1, 0, 128, 1, 0, M2Max);
+      17: w = pair_word(0, 0, 1, 4, 4, 1, 8, 8, 1, 0, M2Max);
+      18: w = pair_word(1, 1, 1, 8, 8, 1, 0, 0, 0, 0, 0);
+      19: begin
+        w = pair_word(0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        w[42:35] = 8'h02;
+        w[63:56] = 8'h18;
+      end
+      default: w = rand_pair();
+    endcase
+    return w;
+  endfunction
+
+  // list entries of a scenario, everything else invalid
+  function automatic void put_eg(int n, int k, int ring, int col, int et, int cat = 1);
+    egs[n][k].cand.valid = 1'b1;
+    egs[n][k].cand.eta = 5'(ring);
+    egs[n][k].cand.phi = 6'(col);
+    egs[n][k].cand.et = 12'(et);
+    egs[n][k].cat = eg_cat_e'(cat);
+  endfunction
+
+  function automatic void put_jet(int n, int k, int eta, int phi, int et);
+    jets[n][k].valid = 1'b1;
+    jets[n][k].eta = 4'(eta);
+    jets[n][k].phi = 5'(phi);
+    jets[n][k].et = 16'(et);
+  endfunction
+
+  function automatic void put_mu(int n, int k, int eta, int phi, int pt, int quality = 15,
+                                 bit iso = 1);
+    mus[n][k].valid = 1'b1;
+    mus[n][k].eta = 7'(eta);
+    mus[n][k].phi = 8'(phi);
+    mus[n][k].pt = 9'(pt);
+    mus[n][k].quality = 4'(quality);
+    mus[n][k].iso = iso;
+  endfunction
+
+  // objects of scenario s in crossing n, and the expected values of the conditions it targets
+  function automatic void scenario(int n, int s, ref int exp_d[$], ref bit exp_v[$]);
+    int x;
+    for (int k = 0; k < NumEgSorted; k++) egs[n][k].cand.valid = 1'b0;
+    for (int k = 0; k < NumJetSorted; k++) jets[n][k].valid = 1'b0;
+    for (int k = 0; k < NumMuSorted; k++) mus[n][k].valid = 1'b0;
+    exp_d = {};
+    exp_v = {};
+    case (s)
+      // e/gamma delta-eta at 8, 12, 4 and 16 against [8, 12]
+      0, 1, 2, 3: begin
+        x = (s == 0) ? 7 : (s == 1) ? 8 : (s == 2) ? 6 : 9;
+        put_eg(n, 0, 5, 10, 60);
+        put_eg(n, 1, x, 10, 40);
+        exp_d = {0, 13, 12, 1};
+        exp_v = {s < 2, 1, 0, 1};
+      end
+      // the phi seam: columns 63 and 0 are 4 apart, 62 and 0 are 8 apart
+      4: begin
+        put_eg(n, 0, 3, 63, 50);
+        put_eg(n, 1, 3, 0, 50);
+        exp_d = {1, 17};
+        exp_v = {1, 0};
+      end
+      5: begin
+        put_eg(n, 0, 3, 62, 50);
+        put_eg(n, 1, 3, 0, 50);
+        exp_d = {1};
+        exp_v = {0};
+      end
+      6: begin
+        put_eg(n, 0, 3, 63, 50);
+        put_eg(n, 1, 4, 1, 50);
+        exp_d = {17, 1};
+        exp_v = {1, 0};
+      end
+      // muon delta-eta at min-1, min, max, max+1 of [10, 20]
+      7, 8, 9, 10: begin
+        x = (s == 7) ? 9 : (s == 8) ? 10 : (s == 9) ? 20 : 21;
+        put_mu(n, 0, 30, 100, 50);
+        put_mu(n, 1, 30 + x, 100, 60);
+        exp_d = {2, 3, 16};
+        exp_v = {s == 8 || s == 9, 0, 1};
+      end
+      // muon delta-phi at min-1, min, max, max+1 of [30, 40], across the seam
+      11, 12, 13, 14: begin
+        x = (s == 11) ? 29 : (s == 12) ? 30 : (s == 13) ? 40 : 41;
+        put_mu(n, 0, 30, 250, 50);
+        put_mu(n, 1, 30, (250 + x) % 256, 60);
+        exp_d = {3, 2};
+        exp_v = {s == 12 || s == 13, 0};
+      end
+      // mass at min-1, min, inside, max, max+1
+      15, 16, 17, 18, 19: begin
+        put_mu(n, 0, 20, 10, 99 + s - 15);
+        put_mu(n, 1, 30, 40, 200);
+        exp_d = {4, 5};
+        exp_v = {s >= 16 && s <= 18, s == 17};
+      end
+      // saturation of the mass
+      20: begin
+        put_jet(n, 0, 0, 0, 65535);
+        put_jet(n, 1, 9, 16, 65535);
+        exp_d = {6, 7};
+        exp_v = {1, 0};
+      end
+      21: begin
+        put_jet(n, 0, 0, 0, 65535);
+        put_jet(n, 1, 0, 1, 1);
+        exp_d = {6, 7, 18};
+        exp_v = {0, 1, 0};
+      end
+      // a fifth entry that would pass is not a leading object
+      22: begin
+        for (int k = 0; k < 4; k++) put_eg(n, k, 0, k, 50);
+        put_eg(n, 4, 2, 0, 50);
+        exp_d = {0, 13};
+        exp_v = {0, 1};
+      end
+      // equal-ET leaders, the only passing pair is entries 2 and 3
+      23: begin
+        put_eg(n, 0, 0, 0, 80);
+        put_eg(n, 1, 0, 20, 80);
+        put_eg(n, 2, 10, 40, 80);
+        put_eg(n, 3, 12, 40, 80);
+        exp_d = {0};
+        exp_v = {1};
+      end
+      // e/gamma and jet delta-phi: 22 passes [16, 32], 14 does not
+      24, 25: begin
+        put_eg(n, 0, 4, 40, 70);
+        put_eg(n, 2, 4, 10, 70);
+        put_jet(n, 0, 2, 20, 90);
+        put_jet(n, 3, 2, (s == 24) ? 7 : 6, 90);
+        exp_d = {8};
+        exp_v = {s == 24};
+      end
+      // list A jets above 50 and list B e/gamma above 30
+      26, 27: begin
+        put_jet(n, 0, 3, 3, (s == 26) ? 40 : 60);
+        put_eg(n, 0, 5, 5, (s == 26) ? 60 : 40);
+        exp_d = {9};
+        exp_v = {s == 27};
+      end
+      // same list with unequal legs, either assignment may pass
+      28, 29: begin
+        put_eg(n, 0, 1, 5, (s == 28) ? 150 : 90);
+        put_eg(n, 1, 2, 5, 50);
+        exp_d = {12, 13};
+        exp_v = {s == 28, 1};
+      end
+      // muon as list A against e/gamma
+      30, 31: begin
+        put_eg(n, 0, 5, 5, 50);
+        put_mu(n, 0, (s == 30) ? 23 : 25, 22, 40);
+        exp_d = {15};
+        exp_v = {s == 30};
+      end
+      // one object per list forms no same-list pair
+      32: begin
+        put_eg(n, 0, 5, 5, 50);
+        put_jet(n, 0, 5, 5, 50);
+        put_mu(n, 0, 22, 22, 50);
+        exp_d = {13, 16, 0, 2, 14};
+        exp_v = {0, 0, 0, 0, 0};
+      end
+      // e/gamma entry 1 against muon entry 3
+      33, 34: begin
+        put_eg(n, 1, 3, 9, 50);
+        put_mu(n, 3, (s == 33) ? 17 : 20, 9, 50);
+        exp_d = {10};
+        exp_v = {s == 33};
+      end
+      // jets side by side in eta at one phi
+      35: begin
+        put_jet(n, 0, 3, 5, 80);
+        put_jet(n, 1, 8, 20, 70);
+        put_jet(n, 2, 4, 5, 60);
+        exp_d = {18};
+        exp_v = {1};
+      end
+      // category and muon quality and isolation on the legs
+      36, 37, 38: begin
+        put_eg(n, 0, 5, 5, 50, (s == 38) ? 2 : 1);
+        put_mu(n, 0, 30, 30, 50, 9, s != 37);
+        exp_d = {19};
+        exp_v = {s == 36};
+      end
+      // jet phi 31 sits at position 0, four quarter columns from a muon at 252
+      39: begin
+        put_jet(n, 1, 5, 31, 100);
+        put_mu(n, 2, 40, 252, 50);
+        exp_d = {11};
+        exp_v = {1};
+      end
+      default: begin
+        put_eg(n, 0, 5, 5, 50);
+        put_eg(n, 1, 6, 5, 50);
+        exp_d = {14};
+        exp_v = {0};
+      end
+    endcase
   endfunction
 
   function automatic logic [31:0] rand_scale();
@@ -197,16 +587,31 @@ module tb_gdl;
       waited++;
     end while (!rsp.ack && waited < 200);
     if (!rsp.ack) fail("table_access", $sformatf("no ack for address 0x%0h", addr));
+    if (waited > 20) fail("table_access", $sformatf("answer after %0d cycles", waited));
     rdata = rsp.rdata;
     req <= '0;
   endtask
 
+  // writable bits of condition word j
+  function automatic logic [31:0] cond_mask(int j);
+    case (j)
+      1: return 32'hFF0F_FFFF;
+      2, 3: return 32'h3FFF_FFFF;
+      6, 7: return 32'h0;
+      default: return 32'hFFFF_FFFF;
+    endcase
+  endfunction
+
+  function automatic logic [31:0] cond_word(logic bank, int addr);
+    if (addr % 8 >= 6) return '0;
+    return cond_img[bank][addr/8][32*(addr%8)+:32];
+  endfunction
+
   task automatic tbl_write(input logic bank, input int addr, input logic [31:0] wdata);
     logic [31:0] unused;
     tbl_access(bank, 1'b1, addr, wdata, unused);
-    if (addr < 256) begin
-      if (addr[0]) cond_img[bank][addr/2][63:32] = wdata & 32'h0000_7FFF;
-      else cond_img[bank][addr/2][31:0] = wdata;
+    if (addr < 1024) begin
+      if (addr % 8 < 6) cond_img[bank][addr/8][32*(addr%8)+:32] = wdata & cond_mask(addr % 8);
     end else begin
       algo_img[bank][addr-1024] = wdata & ((addr % 4 == 0) ? 32'h7F7F_7F7F : (addr % 4 == 1) ?
           32'h7F : (addr % 4 == 2) ? 32'hFFFF_FFFF : 32'h00FF_FFFF);
@@ -216,9 +621,14 @@ module tb_gdl;
   task automatic tbl_check(input string name, input logic bank, input int addr);
     logic [31:0] got, exp;
     tbl_access(bank, 1'b0, addr, 32'h0, got);
-    exp = (addr < 256) ? (addr[0] ? cond_img[bank][addr/2][63:32] : cond_img[bank][addr/2][31:0]) :
-        algo_img[bank][addr-1024];
+    exp = (addr < 1024) ? cond_word(bank, addr) : algo_img[bank][addr-1024];
     if (got !== exp) fail(name, $sformatf("bank %0d word 0x%0h exp 0x%0h got 0x%0h", bank, addr, exp, got));
+  endtask
+
+  task automatic cond_write(input logic bank, input int i, input logic [191:0] w);
+    for (int j = 0; j < 6; j++) tbl_write(bank, 8 * i + j, w[32*j+:32]);
+    // reserved words ignore writes
+    if ($urandom_range(0, 7) == 0) tbl_write(bank, 8 * i + 6 + $urandom_range(0, 1), $urandom);
   endtask
 
   // crossing streams, inputs for the edge that samples cycle cyc+1
@@ -232,6 +642,7 @@ module tb_gdl;
     int e, n;
     cyc <= cyc + 1;
     e = cyc + 1;
+    eg_list.valid <= 1'b0;
     eg.valid <= 1'b0;
     jet.valid <= 1'b0;
     mu.valid <= 1'b0;
@@ -245,6 +656,12 @@ module tb_gdl;
       mu.valid <= 1'b1;
       mu.tag <= tags[n];
       mu.mu <= mus[n];
+    end
+    n = xing_at(e, TEgSorted);
+    if (n >= 0) begin
+      eg_list.valid <= 1'b1;
+      eg_list.tag <= tags[n];
+      for (int k = 0; k < NumEgSorted; k++) eg_list.eg[k] <= egs[n][k].cand;
     end
     n = xing_at(e, TJetSorted);
     if (n >= 0) begin
@@ -269,7 +686,7 @@ module tb_gdl;
   // checks at the sampling edge
   always @(posedge clk) begin
     int n;
-    logic [63:0] pre, post;
+    logic [63:0] pre, pass, post;
     if (rst_n && tvec.valid && xing_at(cyc, TVector) < NumXings) begin
       n = xing_at(cyc, TVector);
       vec_checked++;
@@ -286,18 +703,39 @@ module tb_gdl;
         fail("algo_schedule", $sformatf("result in cycle %0d", cyc));
       end else begin
         if (clear_before[n]) for (int a = 0; a < 64; a++) acc[a] = 0;
-        algo_ref(n, pre, post);
+        algo_ref(n, pre, pass, post);
         pres += $countones(pre);
         passes += $countones(post);
         accepts += (post != 0);
         if (algo.tag != tags[n]) fail("algo_tag", $sformatf("crossing %0d", n));
-        if (algo.pre != pre)
+        if (algo.pre[DirAlgo0-1:0] != pre[DirAlgo0-1:0])
           fail(n < XingsA ? "algo_pre" : "algo_pre_after_copy", $sformatf(
                "crossing %0d exp %h got %h", n, pre, algo.pre));
+        if (algo.pre[63:DirAlgo0] != pre[63:DirAlgo0])
+          fail(scen[n] >= 0 ? "pair_directed" : "pair_random", $sformatf(
+               "crossing %0d scenario %0d exp %h got %h", n, scen[n], pre, algo.pre));
+        if (algo.pass != pass)
+          fail("algo_pass", $sformatf("crossing %0d exp %h got %h", n, pass, algo.pass));
         if (algo.post != post)
           fail(n < XingsA ? "algo_post" : "algo_post_after_copy", $sformatf(
                "crossing %0d exp %h got %h", n, post, algo.post));
         if (algo.final_or != (post != 0)) fail("final_or", $sformatf("crossing %0d", n));
+        // the reference against the intent of the directed scenario
+        if (scen[n] >= 0) begin
+          int exp_d[$];
+          bit exp_v[$];
+          scenario(n, scen[n], exp_d, exp_v);
+          scen_seen[scen[n]]++;
+          foreach (exp_d[k]) begin
+            directed_checked++;
+            if (cond_ref(n, Dir0 + exp_d[k]) != exp_v[k])
+              fail("pair_reference", $sformatf("scenario %0d condition %0d exp %0d", scen[n],
+                                               Dir0 + exp_d[k], exp_v[k]));
+            if (tags[n].trig_en && algo.pre[DirAlgo0+exp_d[k]] != exp_v[k])
+              fail("pair_directed", $sformatf("scenario %0d condition %0d exp %0d", scen[n],
+                                              Dir0 + exp_d[k], exp_v[k]));
+          end
+        end
       end
     end
   end
@@ -309,9 +747,15 @@ module tb_gdl;
     ps_clear = 1'b0;
     cfg = '0;
     for (int a = 0; a < 64; a++) acc[a] = 0;
+    for (int s = 0; s < NumScenarios; s++) scen_seen[s] = 0;
+    for (int k = 0; k < 5; k++) m2_cfg[k] = mass2(99 + k, 200, 10, 30);
+    for (int k = 0; k < 4; k++)
+      if (m2_cfg[k+1] <= m2_cfg[k] + 1) fail("pair_reference", "mass steps of the scenarios too small");
 
     // crossings: bank 0 first, then bank 1 from crossing XingsA, then bank 0 again
     for (int n = 0; n < RunXings; n++) begin
+      int exp_d[$];
+      bit exp_v[$];
       tags[n].xnum = 12'(n);
       tags[n].first = 1'(n % 37 == 0);
       tags[n].bank = 1'(n >= XingsA && n < XingsA + XingsB);
@@ -321,11 +765,13 @@ module tb_gdl;
         egs[n][k] = eg_obj_t'($urandom);
         egs[n][k].cat = eg_cat_e'($urandom_range(0, 2));
         egs[n][k].cand.valid = 1'($urandom_range(0, 3) != 0);
+        egs[n][k].cand.eta = 5'($urandom_range(0, 19));
         egs[n][k].cand.et = 12'($urandom_range(0, 400));
       end
       for (int k = 0; k < NumJetSorted; k++) begin
         jets[n][k] = jet_t'($urandom);
         jets[n][k].valid = 1'($urandom_range(0, 3) != 0);
+        jets[n][k].eta = 4'($urandom_range(0, 9));
         jets[n][k].et = 16'($urandom_range(0, 400));
       end
       for (int k = 0; k < NumMuSorted; k++) begin
@@ -333,7 +779,17 @@ module tb_gdl;
         mus[n][k].valid = 1'($urandom_range(0, 2) != 0);
         mus[n][k].eta = 7'($urandom_range(0, 79));
       end
+      // a few crossings with objects far outside the usual ranges
+      if (n % 23 == 5) begin
+        for (int k = 0; k < 4; k++) begin
+          jets[n][k].et = 16'($urandom_range(30000, 65535));
+          egs[n][k].cand.et = 12'($urandom_range(3000, 4095));
+          mus[n][k].eta = 7'($urandom_range(0, 127));
+        end
+      end
       sumv[n] = sums_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      scen[n] = (n % 3 == 2) ? (n / 3) % NumScenarios : -1;
+      if (scen[n] >= 0) scenario(n, scen[n], exp_d, exp_v);
     end
     clear_before[ClearXing+1] = 1'b1;
     cfg[0].algo_mask = {$urandom, $urandom} | {$urandom, $urandom};
@@ -360,10 +816,12 @@ module tb_gdl;
       clear_wait++;
     end
     if (!clear_done) fail("clear", "clear never finished");
-    // one word of every row of both tables in both banks, RAMs start with random contents
+    // words of every row of both tables in both banks, RAMs start with random contents
     for (int b = 0; b < 2; b++) begin
       for (int r = 0; r < 8; r++) begin
-        tbl_check("clear", 1'(b), ($urandom_range(0, 15) << 4) | (r << 1) | $urandom_range(0, 1));
+        for (int e = 0; e < 16; e += 5) begin
+          tbl_check("clear", 1'(b), 8 * (8 * e + r) + $urandom_range(0, 7));
+        end
         tbl_check("clear", 1'(b), 1024 + (r << 5) + $urandom_range(3, 31));
       end
     end
@@ -373,39 +831,52 @@ module tb_gdl;
     // load both banks before any crossing runs
     for (int b = 0; b < 2; b++) begin
       for (int i = 0; i < 128; i++) begin
-        logic [63:0] w;
-        w = rand_cond();
-        tbl_write(1'(b), 2 * i, w[31:0]);
-        tbl_write(1'(b), 2 * i + 1, w[63:32]);
+        if (i >= Dir0 && i < Dir0 + NumDirFixed) cond_write(1'(b), i, dir_cond(i - Dir0));
+        else if (i >= Dir0) cond_write(1'(b), i, rand_pair());
+        else cond_write(1'(b), i, rand_cond());
       end
       for (int a = 0; a < 64; a++) begin
-        tbl_write(1'(b), 1024 + 4 * a, $urandom);
-        tbl_write(1'(b), 1024 + 4 * a + 1, $urandom);
-        tbl_write(1'(b), 1024 + 4 * a + 2, $urandom);
-        tbl_write(1'(b), 1024 + 4 * a + 3, rand_scale());
+        if (a >= DirAlgo0) begin
+          int c;
+          c = Dir0 + a - DirAlgo0;
+          tbl_write(1'(b), 1024 + 4 * a, {4{8'(c)}});
+          tbl_write(1'(b), 1024 + 4 * a + 1, 32'(c));
+          tbl_write(1'(b), 1024 + 4 * a + 2, 32'hAAAA_AAAA);
+          tbl_write(1'(b), 1024 + 4 * a + 3, 32'd256);
+        end else begin
+          tbl_write(1'(b), 1024 + 4 * a, $urandom);
+          tbl_write(1'(b), 1024 + 4 * a + 1, $urandom);
+          tbl_write(1'(b), 1024 + 4 * a + 2, $urandom);
+          tbl_write(1'(b), 1024 + 4 * a + 3, rand_scale());
+        end
       end
     end
-    for (int k = 0; k < 64; k++) begin
-      tbl_check("table_readback", 1'(k % 2), $urandom_range(0, 255));
+    for (int k = 0; k < 128; k++) begin
+      tbl_check("table_readback", 1'(k % 2), $urandom_range(0, 1023));
       tbl_check("table_readback", 1'(k % 2), 1024 + $urandom_range(0, 255));
     end
+    for (int j = 0; j < 8; j++) tbl_check("table_readback", 1'b0, 8 * 100 + j);
     if (!case_fail.exists("table_readback") && !case_fail.exists("table_access"))
       $display("TEST table_readback PASS");
 
-    if (cyc > T0) fail("setup", "table load ran into the crossings");
+    if (cyc > T0) fail("setup", $sformatf("table load ran into the crossings at cycle %0d", cyc));
+    // table accesses while the crossings run, in the cycles the engines leave free
+    for (int k = 0; k < 40; k++) tbl_check("table_busy", 1'b1, $urandom_range(0, 1279));
+    if (!case_fail.exists("table_busy")) $display("TEST table_busy PASS");
+
     // bank 1 becomes active, copy it into bank 0 once bank 0 has drained
     while (!copy_done && cyc < T0 + 10 * XingsA + 160) @(posedge clk);
     if (!copy_done) fail("copy", "first copy never finished");
     cond_img[0] = cond_img[1];
     algo_img[0] = algo_img[1];
     for (int k = 0; k < 64; k++) begin
-      tbl_check("copy", 1'b0, $urandom_range(0, 255));
+      tbl_check("copy", 1'b0, $urandom_range(0, 1023));
       tbl_check("copy", 1'b0, 1024 + $urandom_range(0, 255));
     end
     // one change in the shadow after the copy, used when bank 0 is back
     tbl_write(1'b0, 1024 + 2, 32'hFFFF_FFFF);
     tbl_write(1'b0, 1024 + 3, 32'd512);
-    tbl_write(1'b0, 14, 32'h0000_0003);
+    tbl_write(1'b0, 8 * 7, 32'h0000_0003);
 
     // bank 0 is back, the second copy starts between the two tables' first rows
     while (!copy_done && cyc < T0 + 10 * (XingsA + XingsB) + 240) @(posedge clk);
@@ -413,11 +884,11 @@ module tb_gdl;
     cond_img[1] = cond_img[0];
     algo_img[1] = algo_img[0];
     for (int k = 0; k < 64; k++) begin
-      tbl_check("copy", 1'b1, $urandom_range(0, 255));
+      tbl_check("copy", 1'b1, $urandom_range(0, 1023));
       tbl_check("copy", 1'b1, 1024 + $urandom_range(0, 255));
     end
     tbl_check("copy", 1'b1, 1024 + 3);
-    tbl_check("copy", 1'b1, 14);
+    tbl_check("copy", 1'b1, 8 * 7);
     if (!case_fail.exists("copy")) $display("TEST copy PASS");
 
     while (cyc < T0 + 10 * NumXings + 100) @(posedge clk);
@@ -426,15 +897,22 @@ module tb_gdl;
     if (vec_checked != NumXings) fail("vector_count", $sformatf("%0d vectors", vec_checked));
     if (pres < 1000 || passes < 200 || accepts < 100)
       fail("stimulus", $sformatf("weak stimulus: pre %0d pass %0d accepts %0d", pres, passes, accepts));
+    if (pair_true < 500 || pair_false < 500)
+      fail("stimulus", $sformatf("weak pair stimulus: %0d true, %0d false", pair_true, pair_false));
+    for (int s = 0; s < NumScenarios; s++)
+      if (scen_seen[s] < 2) fail("stimulus", $sformatf("scenario %0d ran %0d times", s, scen_seen[s]));
     foreach (case_fail[name]) $display("TEST %s FAIL %s", name, case_fail[name]);
     begin
-      string names[$] = '{"algo_pre", "algo_post", "algo_pre_after_copy", "algo_post_after_copy",
-                         "algo_tag", "final_or", "algo_schedule", "vector_content",
-                         "vector_schedule", "algo_count", "vector_count", "stimulus"};
+      string names[$] = '{"algo_pre", "algo_post", "algo_pass", "algo_pre_after_copy",
+                         "algo_post_after_copy", "algo_tag", "final_or", "algo_schedule",
+                         "vector_content", "vector_schedule", "algo_count", "vector_count",
+                         "pair_directed", "pair_random", "pair_reference", "stimulus"};
       foreach (names[k]) if (!case_fail.exists(names[k])) $display("TEST %s PASS", names[k]);
     end
     $display("gdl: %0d results, %0d preliminary accepts, %0d passed, %0d crossings accepted",
              algo_checked, pres, passes, accepts);
+    $display("gdl: pair conditions %0d true and %0d false, %0d directed expectations", pair_true,
+             pair_false, directed_checked);
     if (fails != 0) $fatal(1, "gdl: %0d failures", fails);
     $finish;
   end
