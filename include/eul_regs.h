@@ -213,7 +213,7 @@
 #define EUL_TBL_CAL_PU 0x4800u
 #define EUL_TBL_CAL_PU_WORDS 320u
 #define EUL_TBL_GDL_COND 0x6000u
-#define EUL_TBL_GDL_COND_WORDS 256u
+#define EUL_TBL_GDL_COND_WORDS 1024u
 #define EUL_TBL_GDL_ALGO 0x7000u
 #define EUL_TBL_GDL_ALGO_WORDS 256u
 #define EUL_TBL_CAL_MASK_WORD(w) (EUL_TBL_CAL_MASK + 4u * (unsigned)(w))
@@ -233,9 +233,83 @@
 #define EUL_CAL_PU_HAD_SHIFT 8u
 #define EUL_CAL_PU_HAD_MASK 0xFF00u
 
-/* GDL_COND condition i: low word 2i, high word 2i + 1 */
-#define EUL_GDL_COND_LO(i) (2u * (unsigned)(i))
-#define EUL_GDL_COND_HI(i) (2u * (unsigned)(i) + 1u)
+/* GDL_COND condition i: word j (bits 32j + 31 to 32j of the 192-bit
+   condition) at index 8i + j, j from 0 to 5; j of 6 and 7 read as 0 */
+#define EUL_GDL_COND_WORDS_PER_COND 8u
+#define EUL_GDL_COND_USED_WORDS 6u
+#define EUL_GDL_COND_INDEX(i, j) (8u * (unsigned)(i) + (unsigned)(j))
+#define EUL_GDL_COND_LO(i) EUL_GDL_COND_INDEX(i, 0)
+#define EUL_GDL_COND_HI(i) EUL_GDL_COND_INDEX(i, 1)
+
+/* condition types */
+#define EUL_GDL_COND_FALSE 0u
+#define EUL_GDL_COND_COUNT 1u
+#define EUL_GDL_COND_SUM_BIT 2u
+#define EUL_GDL_COND_TRUE 3u
+#define EUL_GDL_COND_PAIR 4u
+
+/* list codes */
+#define EUL_GDL_LIST_EG 0u
+#define EUL_GDL_LIST_JET 1u
+#define EUL_GDL_LIST_MU 2u
+#define EUL_GDL_LIST_NONE 3u
+
+/* condition word 0: type, list A and its cuts */
+#define EUL_GDL_COND_TYPE_SHIFT 0u
+#define EUL_GDL_COND_TYPE_MASK 0x00000007u
+#define EUL_GDL_COND_LIST_A_SHIFT 3u
+#define EUL_GDL_COND_LIST_A_MASK 0x00000018u
+#define EUL_GDL_COND_SUM_BIT_SHIFT 3u
+#define EUL_GDL_COND_SUM_BIT_MASK 0x000000F8u
+#define EUL_GDL_COND_THR_A_SHIFT 5u
+#define EUL_GDL_COND_THR_A_MASK 0x001FFFE0u
+#define EUL_GDL_COND_ETA_MIN_A_SHIFT 21u
+#define EUL_GDL_COND_ETA_MIN_A_MASK 0x0FE00000u
+/* list A eta maximum spans words 0 and 1: bits [31:28] of word 0 and [2:0] of word 1 */
+#define EUL_GDL_COND_ETA_MAX_A_LO_SHIFT 28u
+#define EUL_GDL_COND_ETA_MAX_A_LO_MASK 0xF0000000u
+
+/* condition word 1 */
+#define EUL_GDL_COND_ETA_MAX_A_HI_SHIFT 0u
+#define EUL_GDL_COND_ETA_MAX_A_HI_MASK 0x00000007u
+#define EUL_GDL_COND_SEL_A_SHIFT 3u
+#define EUL_GDL_COND_SEL_A_MASK 0x000007F8u
+#define EUL_GDL_COND_MIN_COUNT_SHIFT 11u
+#define EUL_GDL_COND_MIN_COUNT_MASK 0x00007800u
+#define EUL_GDL_COND_LIST_B_SHIFT 15u
+#define EUL_GDL_COND_LIST_B_MASK 0x00018000u
+#define EUL_GDL_COND_DETA_EN 0x00020000u
+#define EUL_GDL_COND_DPHI_EN 0x00040000u
+#define EUL_GDL_COND_M2_EN 0x00080000u
+#define EUL_GDL_COND_SEL_B_SHIFT 24u
+#define EUL_GDL_COND_SEL_B_MASK 0xFF000000u
+
+/* condition word 2 */
+#define EUL_GDL_COND_THR_B_SHIFT 0u
+#define EUL_GDL_COND_THR_B_MASK 0x0000FFFFu
+#define EUL_GDL_COND_ETA_MIN_B_SHIFT 16u
+#define EUL_GDL_COND_ETA_MIN_B_MASK 0x007F0000u
+#define EUL_GDL_COND_ETA_MAX_B_SHIFT 23u
+#define EUL_GDL_COND_ETA_MAX_B_MASK 0x3F800000u
+
+/* condition word 3 */
+#define EUL_GDL_COND_DPHI_MIN_SHIFT 0u
+#define EUL_GDL_COND_DPHI_MIN_MASK 0x000000FFu
+#define EUL_GDL_COND_DPHI_MAX_SHIFT 8u
+#define EUL_GDL_COND_DPHI_MAX_MASK 0x0000FF00u
+#define EUL_GDL_COND_DETA_MIN_SHIFT 16u
+#define EUL_GDL_COND_DETA_MIN_MASK 0x007F0000u
+#define EUL_GDL_COND_DETA_MAX_SHIFT 23u
+#define EUL_GDL_COND_DETA_MAX_MASK 0x3F800000u
+
+/* condition words 4 and 5: M2 minimum and maximum, whole words */
+#define EUL_GDL_COND_M2_MIN 4u
+#define EUL_GDL_COND_M2_MAX 5u
+
+/* writable bits of condition words 0 to 5 */
+#define EUL_GDL_COND_WORD_MASK(j) \
+  ((unsigned)(j) == 1u ? 0xFF0FFFFFu : ((unsigned)(j) == 2u || (unsigned)(j) == 3u) ? 0x3FFFFFFFu \
+   : (unsigned)(j) < 6u ? 0xFFFFFFFFu : 0u)
 
 /* GDL_ALGO algorithm a at word 4a + j */
 #define EUL_GDL_ALGO_INDEX(a, j) (4u * (unsigned)(a) + (unsigned)(j))
