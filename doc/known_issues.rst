@@ -8,10 +8,6 @@ with its reason. No test of the regression list fails at present
 Features not yet built
 ----------------------
 
-* Pair conditions (delta-eta, delta-phi and mass squared from cosh and cos
-  tables over the leading objects) are not built. Condition types 4 to 7
-  evaluate to false, and the condition word and engine datapath leave room
-  for them.
 * The per-algorithm rate counters before and after prescale are not built.
 
 Targets not yet met or not yet measured
@@ -40,9 +36,17 @@ Targets not yet met or not yet measured
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
   by ``make synth``. The block total (114,611) is well under the limit.
-* The condition and algorithm tables of ``eul_gdl`` are 8 rows of 1,024 bits
-  per bank, which map onto 92 register-file tiles of 32 rows, three quarters
-  of them unused. This costs area.
+* The 80 register-file tiles of the ``eul_gdl`` condition and algorithm
+  tables are half full (16 of 32 rows). A tile returns one row per cycle,
+  and the active bank's eight rows must be read in eight of the ten cycles
+  of every crossing, with the other two left for APB. A tile that held more
+  than eight rows of each bank could not deliver them in time, so fuller
+  tiles would need fewer and wider rows, and therefore more tiles.
+* The pair lanes of ``eul_gdl`` hold two 16x14 multiplies side by side in
+  one stage and a 30-bit add with a saturating select in another. Their
+  timing, and that of the 32-bit window compares behind a six-way select in
+  the condition engines, is argued, not measured, because ``eul_gdl`` has
+  not been through the OpenROAD flow.
 
 Design notes that a user should know
 ------------------------------------
@@ -57,6 +61,13 @@ Design notes that a user should know
 
 Verification gaps
 -----------------
+
+* The top-level reference model decodes ``GDL_COND`` in its earlier layout
+  of two words per condition and evaluates pair conditions as false. Every
+  top-level test that configures a condition other than condition 0 fails
+  against the RTL until the model follows the condition table of the
+  interface specification. Pair conditions are checked only by the
+  ``eul_gdl`` testbench.
 
 * The e/gamma efficiency target is met with the menu of the
   ``eg_efficiency`` test (pile-up value 4 per tower once four towers of a
