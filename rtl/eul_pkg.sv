@@ -286,6 +286,7 @@ package eul_pkg;
     logic final_or;
     logic [NumAlgos-1:0] pre;
     logic [NumAlgos-1:0] post;
+    logic [NumAlgos-1:0] pass;
   } algo_res_t;
 
   typedef struct packed {
