@@ -370,14 +370,17 @@ module eul_gdl
   // mask, final OR and result
   logic [NumAlgos-1:0] pre_q;
   logic [NumAlgos-1:0] post_q;
+  logic [NumAlgos-1:0] pass_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pre_q  <= '0;
       post_q <= '0;
+      pass_q <= '0;
     end else if (step_q[StepPost-1]) begin
       pre_q  <= algo_pre;
       post_q <= algo_pass & mask_q;
+      pass_q <= algo_pass;
     end
   end
 
@@ -391,6 +394,7 @@ module eul_gdl
         algo_o.final_or <= |post_q;
         algo_o.pre <= pre_q;
         algo_o.post <= post_q;
+        algo_o.pass <= pass_q;
       end
     end
   end
