@@ -251,4 +251,11 @@
 #define EUL_GDL_ALGO_VETO_MASK 0x7Fu
 #define EUL_GDL_ALGO_PRESCALE_MASK 0x00FFFFFFu
 
+/* rate counters, read-only and outside the bank windows */
+#define EUL_RATE_BASE 0x8000u
+#define EUL_RATE_WORDS 128u
+#define EUL_RATE_WORD(w) (EUL_RATE_BASE + 4u * (unsigned)(w))
+#define EUL_RATE_PRE(a) EUL_RATE_WORD(2u * (unsigned)(a))
+#define EUL_RATE_POST(a) EUL_RATE_WORD(2u * (unsigned)(a) + 1u)
+
 #endif

@@ -38,6 +38,7 @@ rtl/eul_gdl_algo.sv
 rtl/eul_gdl.sv
 // eul_tcs
 rtl/eul_tcs_rules.sv
+rtl/eul_tcs_rate.sv
 rtl/eul_tcs.sv
 // eul_daq
 rtl/eul_daq.sv

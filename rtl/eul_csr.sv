@@ -34,7 +34,12 @@ module eul_csr
     input  logic                          cal_copy_done_i,
     input  logic                          gdl_copy_done_i,
     input  logic                          tables_ready_i,
+    output logic                          rate_req_o,
+    output logic         [ RateWordW-1:0] rate_word_o,
+    input  tbl_rsp_t                      rate_rsp_i,
+    input  logic                          rate_ready_i,
     output ctrl_t                         ctrl_o,
+    output logic                          err_cnt_clear_o,
     output logic         [  NumLanes-1:0] lane_en_o,
     output logic         [  NumLanes-1:0] lane_err_clr_o,
     input  lane_status_t [  NumLanes-1:0] lane_status_i,
@@ -48,6 +53,18 @@ module eul_csr
   localparam int unsigned StatIndexW = $clog2(NumLanes);
   localparam int unsigned DrainCycles = L1aLatency - 1;
   localparam int unsigned DrainW = $clog2(DrainCycles + 1);
+
+  // PS_CLEAR acts on crossings whose L1A comes 14 cycles or more after the write. The
+  // prescale step of eul_gdl registers three edges before its result at TAlgo, so the
+  // accumulators must clear at edge c + 13 - (L1aLatency - TAlgo + 3) for a write in
+  // cycle c. ctrl_o and the register at the prescalers take two of those edges.
+  localparam int PsClearL1a = 14;
+  localparam int PsScaleLead = 3;
+  localparam int PsClearDelay = PsClearL1a - 1 - (int'(L1aLatency) - int'(TAlgo) + PsScaleLead) - 2;
+
+  // a frame error reaches the lane counters two cycles after it is taken, so the
+  // counter clear is held for two more cycles to drop the errors taken before it
+  localparam int unsigned LaneClearHold = 2;
 
   function automatic logic [NumBankWords-1:0] mapped_words();
     logic [NumBankWords-1:0] mapped;
@@ -112,6 +129,7 @@ module eul_csr
   logic is_cal_tbl;
   logic is_gdl_tbl;
   logic is_table;
+  logic is_rate;
   logic writable;
   logic mapped;
   logic access_err;
@@ -144,11 +162,12 @@ module eul_csr
         ((32'(tbl_word) - GdlCondWord0 < GdlCondWords) ||
          (32'(tbl_word) - GdlAlgoWord0 < GdlAlgoWords));
     is_table = is_cal_tbl || is_gdl_tbl;
+    is_rate = page == PageRate && 32'(gword) < NumRateWords;
 
     writable = is_ctrl || is_events || |is_lane_en || |is_lane_err || is_shadow || is_table;
     mapped = is_id || is_ctrl || is_status || is_events || is_xing || is_orbit || is_event_cnt ||
         is_dead_cnt || |is_lane_en || |is_lane_lock || |is_lane_err || |is_lane_mask ||
-        is_lane_stat || is_shadow || is_active || is_table;
+        is_lane_stat || is_shadow || is_active || is_table || is_rate;
 
     access_err = !mapped || (pwrite_i && !writable) || (is_shadow && pwrite_i && swap_pend) ||
         (is_table && swap_pend) || (is_table && pwrite_i && pstrb_i != '1);
@@ -185,7 +204,7 @@ module eul_csr
     status_word = '0;
     status_word[0] = active_bank;
     status_word[1] = swap_pend;
-    status_word[2] = !tables_ready_i;
+    status_word[2] = !(tables_ready_i && rate_ready_i);
     status_word[3] = tcs_status_i.trig_en;
     status_word[4] = lnk_ready_i;
     status_word[5] = derand_busy_i;
@@ -220,7 +239,7 @@ module eul_csr
   logic reg_write;
   logic [31:0] wmask;
 
-  assign tbl_busy = cal_tbl_req_o.req || gdl_tbl_req_o.req;
+  assign tbl_busy = cal_tbl_req_o.req || gdl_tbl_req_o.req || rate_req_o;
   assign start_access = psel_i && !pready_o && !tbl_busy;
   assign complete = pready_o && psel_i && penable_i;
   assign reg_write = complete && reg_access_q && pwrite_i && !pslverr_o;
@@ -249,10 +268,18 @@ module eul_csr
       reg_access_q  <= 1'b0;
       cal_tbl_req_o <= '0;
       gdl_tbl_req_o <= '0;
+      rate_req_o    <= 1'b0;
+      rate_word_o   <= '0;
     end else begin
       pready_o <= 1'b0;
       if (start_access) begin
-        if (is_table && !access_err) begin
+        // a rate read goes out in its setup cycle, because the counters return the
+        // count as of that cycle and wait for the clear after reset themselves
+        if (is_rate && !access_err) begin
+          reg_access_q <= 1'b0;
+          rate_req_o   <= 1'b1;
+          rate_word_o  <= RateWordW'(gword);
+        end else if (is_table && !access_err) begin
           // held back until the clear after reset is over, so the clear cannot overwrite it
           if (tables_ready_i) begin
             reg_access_q <= 1'b0;
@@ -282,22 +309,56 @@ module eul_csr
         pslverr_o         <= 1'b0;
         prdata_o          <= gdl_tbl_req_o.we ? '0 : gdl_tbl_rsp_i.rdata;
       end
+      if (rate_req_o && rate_rsp_i.ack) begin
+        rate_req_o <= 1'b0;
+        pready_o   <= 1'b1;
+        pslverr_o  <= 1'b0;
+        prdata_o   <= rate_rsp_i.rdata;
+      end
     end
   end
 
   // control pulses
   logic swap_write;
+  logic ps_clear_write;
+  logic cnt_clear_write;
+  logic ps_clear_late;
+  logic [LaneClearHold-1:0] lane_clear_q;
 
   assign swap_write = reg_write && is_ctrl && pstrb_i[0] && pwdata_i[0] && !swap_pend;
+  assign ps_clear_write = reg_write && is_ctrl && pstrb_i[0] && pwdata_i[1];
+  assign cnt_clear_write = reg_write && is_ctrl && pstrb_i[0] && pwdata_i[2];
+
+  if (PsClearDelay < 0) begin : g_ps_clear_check
+    $error("PS_CLEAR would have to reach the prescalers before the write");
+  end else if (PsClearDelay == 0) begin : g_ps_clear_now
+    assign ps_clear_late = ps_clear_write;
+  end else begin : g_ps_clear_line
+    logic [PsClearDelay-1:0] line_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        line_q <= '0;
+      end else begin
+        line_q <= PsClearDelay'({line_q, ps_clear_write});
+      end
+    end
+
+    assign ps_clear_late = line_q[PsClearDelay-1];
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      ctrl_o         <= '0;
-      lane_err_clr_o <= '0;
+      ctrl_o          <= '0;
+      lane_clear_q    <= '0;
+      err_cnt_clear_o <= 1'b0;
+      lane_err_clr_o  <= '0;
     end else begin
       ctrl_o.swap_req  <= swap_write;
-      ctrl_o.ps_clear  <= reg_write && is_ctrl && pstrb_i[0] && pwdata_i[1];
-      ctrl_o.cnt_clear <= reg_write && is_ctrl && pstrb_i[0] && pwdata_i[2];
+      ctrl_o.ps_clear  <= ps_clear_late;
+      ctrl_o.cnt_clear <= cnt_clear_write;
+      lane_clear_q     <= LaneClearHold'({lane_clear_q, cnt_clear_write});
+      err_cnt_clear_o  <= cnt_clear_write || (|lane_clear_q);
       for (int i = 0; i < NumLaneWords; i++) begin
         for (int b = 0; b < 32; b++) begin
           if (32 * i + b < NumLanes) begin
@@ -437,5 +498,17 @@ module eul_csr
   `EUL_ASSERT(OneTableReq, !(cal_tbl_req_o.req && gdl_tbl_req_o.req))
   `EUL_ASSERT(NoTableReqWhilePending, cal_tbl_req_o.req || gdl_tbl_req_o.req |-> !swap_pend)
   `EUL_ASSERT(CopyAfterApply, copy_o |-> swap_state_q == SwapCopy)
+
+  // rate counters
+  `EUL_ASSERT(RateReqHeld, rate_req_o && !rate_rsp_i.ack |=> rate_req_o && $stable(rate_word_o))
+  `EUL_ASSERT(RateReqAtSetup, $rose(rate_req_o) |-> $past(psel_i && !penable_i))
+  `EUL_ASSERT(RateReqAlone, rate_req_o |-> !cal_tbl_req_o.req && !gdl_tbl_req_o.req)
+
+  // clear timing
+  `EUL_SINCE_RESET(settled_q, 8)
+  `EUL_ASSERT(PsClearDelayed, settled_q > 8'(PsClearDelay + 1) |-> ctrl_o.ps_clear == $past
+                              (ps_clear_write, PsClearDelay + 1))
+  `EUL_ASSERT(LaneClearHeld,
+              ctrl_o.cnt_clear |-> err_cnt_clear_o ##1 err_cnt_clear_o ##1 err_cnt_clear_o)
 
 endmodule

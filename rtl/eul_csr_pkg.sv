@@ -92,6 +92,7 @@ package eul_csr_pkg;
   localparam logic [3:0] PageGlobal = 4'h0;
   localparam logic [3:0] PageShadow = 4'h1;
   localparam logic [3:0] PageActive = 4'h2;
+  localparam logic [3:0] PageRate = 4'h8;
 
   // tables, word ranges relative to the owner's base
   localparam logic [15:0] CalTblBase = 16'h4000;
@@ -104,5 +105,9 @@ package eul_csr_pkg;
   localparam int unsigned GdlCondWords = 256;
   localparam int unsigned GdlAlgoWord0 = 'h400;
   localparam int unsigned GdlAlgoWords = 256;
+
+  // rate counters, pre and post of each algorithm
+  localparam int unsigned NumRateWords = 2 * NumAlgos;
+  localparam int unsigned RateWordW = $clog2(NumRateWords);
 
 endpackage

@@ -2,7 +2,9 @@
 
 module eul_tcs
   import eul_pkg::*;
-(
+#(
+    localparam int unsigned RateW = $clog2(2 * NumAlgos)
+) (
     input  logic                       clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions disable on the reset as well
     input  logic                       rst_ni,
@@ -16,6 +18,10 @@ module eul_tcs
     input  logic                       tables_ready_i,
     input  logic                       swap_req_i,
     input  logic                       cnt_clear_i,
+    input  logic                       rate_req_i,
+    input  logic        [   RateW-1:0] rate_word_i,
+    output tbl_rsp_t                   rate_rsp_o,
+    output logic                       rate_ready_o,
     input  tcs_cfg_t    [         1:0] cfg_i,
     input  algo_res_t                  algo_i,
     output xing_t                      xing_o,
@@ -104,6 +110,7 @@ module eul_tcs
   end
 
   // crossing tag
+  logic rate_ready;
   xnum_t xnum_q;
   logic [31:0] orbit_q;
   logic bank_q;
@@ -140,7 +147,7 @@ module eul_tcs
       tables_q      <= 1'b0;
     end else begin
       ready_q     <= lnk_ready_i;
-      tables_q    <= tables_ready_i;
+      tables_q    <= tables_ready_i && rate_ready;
       swap_pend_q <= (swap_pend_q && !(start && swap_apply)) || swap_req_i;
       if (start) begin
         xnum_q        <= tag_next.xnum;
@@ -214,6 +221,7 @@ module eul_tcs
   logic algo_or_q;
   logic [NumAlgos-1:0] algo_pre_q;
   logic [NumAlgos-1:0] algo_post_q;
+  logic [NumAlgos-1:0] algo_pass_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -221,16 +229,19 @@ module eul_tcs
       algo_or_q   <= 1'b0;
       algo_pre_q  <= '0;
       algo_post_q <= '0;
+      algo_pass_q <= '0;
     end else if (algo_i.valid) begin
       algo_have_q <= 1'b1;
       algo_or_q   <= algo_i.final_or;
       algo_pre_q  <= algo_i.pre;
       algo_post_q <= algo_i.post;
+      algo_pass_q <= algo_i.pass;
     end else if (decide) begin
       algo_have_q <= 1'b0;
       algo_or_q   <= 1'b0;
       algo_pre_q  <= '0;
       algo_post_q <= '0;
+      algo_pass_q <= '0;
     end
   end
 
@@ -282,10 +293,11 @@ module eul_tcs
       decision_o <= '0;
     end else begin
       decision_o.valid <= decide;
+      // a clear taken with the decision already counts this crossing after it
       if (decide) begin
         decision_o.accept    <= accept;
         decision_o.tag       <= info_tag_q;
-        decision_o.event_num <= event_cnt_q;
+        decision_o.event_num <= cnt_clear_i ? '0 : event_cnt_q;
         decision_o.orbit     <= info_orbit_q;
         decision_o.pre       <= algo_pre_q;
         decision_o.post      <= algo_post_q;
@@ -306,6 +318,23 @@ module eul_tcs
       dead_cnt_q  <= dead_cnt_q + 32'(dead_q);
     end
   end
+
+  // rate counters
+  eul_tcs_rate u_rate (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_ni),
+      .decide_i (decide),
+      .pre_i    (algo_pre_q),
+      .pass_i   (algo_pass_q),
+      .clear_i  (cnt_clear_i),
+      .rd_req_i (rate_req_i),
+      .rd_word_i(rate_word_i),
+      .rd_ack_o (rate_rsp_o.ack),
+      .rd_data_o(rate_rsp_o.rdata),
+      .ready_o  (rate_ready)
+  );
+
+  assign rate_ready_o = rate_ready;
 
   // status
   logic strobe_err;

@@ -41,6 +41,11 @@ module eul_top
   logic [3:0] records;
   tcs_status_t tcs_status;
   ctrl_t ctrl;
+  logic err_cnt_clear;
+  logic rate_req;
+  logic [$clog2(2*NumAlgos)-1:0] rate_word;
+  tbl_rsp_t rate_rsp;
+  logic rate_ready;
 
   // data path streams
   lnk_row_t lnk_row;
@@ -97,7 +102,7 @@ module eul_top
       .xing_i        (xing),
       .lane_en_i     (lane_en),
       .lane_err_clr_i(lane_err_clr),
-      .cnt_clear_i   (ctrl.cnt_clear),
+      .cnt_clear_i   (err_cnt_clear),
       .row_o         (lnk_row),
       .lane_err_o    (lane_err),
       .ready_o       (lnk_ready),
@@ -248,6 +253,10 @@ module eul_top
       .tables_ready_i(tables_ready),
       .swap_req_i    (ctrl.swap_req),
       .cnt_clear_i   (ctrl.cnt_clear),
+      .rate_req_i    (rate_req),
+      .rate_word_i   (rate_word),
+      .rate_rsp_o    (rate_rsp),
+      .rate_ready_o  (rate_ready),
       .cfg_i         (tcs_cfg),
       .algo_i        (algo_res),
       .xing_o        (xing),
@@ -302,7 +311,12 @@ module eul_top
       .cal_copy_done_i(cal_copy_done),
       .gdl_copy_done_i(gdl_copy_done),
       .tables_ready_i (tables_ready),
+      .rate_req_o     (rate_req),
+      .rate_word_o    (rate_word),
+      .rate_rsp_i     (rate_rsp),
+      .rate_ready_i   (rate_ready),
       .ctrl_o         (ctrl),
+      .err_cnt_clear_o(err_cnt_clear),
       .lane_en_o      (lane_en),
       .lane_err_clr_o (lane_err_clr),
       .lane_status_i  (lane_status),
