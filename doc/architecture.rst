@@ -69,8 +69,8 @@ Units
      - 24k
    * - ``eul_tcs``
      - crossing and orbit counters, crossing tag, trigger-enable, vetoes,
-       trigger rules, L1A
-     - accept history
+       trigger rules, L1A, rate counters
+     - accept history, rate counter RAM
      - 6k
    * - ``eul_daq``
      - slots, eight-record derandomizer, AXI4-Stream output
@@ -182,10 +182,59 @@ Storage
    * - slots and records
      - twelve slots of six 256-bit words
      - two ``fakeram7_64x256``
+   * - rate counters
+     - 8 rows of sixteen 32-bit counters, one row per update cycle
+     - twelve ``fakeregfile_32x46`` tiles
 
 The RAM wrappers carry a behavioural model for simulation and an ASAP7
 mapping, selected by ``EUL_ASAP7``, for synthesis. A pipeline read never
 waits for a RAM port, and nothing depends on RAM contents at power-up.
+
+Rate counters
+-------------
+
+The 128 rate counters are held in ``eul_tcs_rate``, in one 1R1W register
+file of 8 rows by 512 bits. Row ``k`` holds the counters of words ``16k`` to
+``16k+15`` of the ``RATE`` region, so it carries ``RATE_PRE`` and
+``RATE_POST`` of algorithms ``8k`` to ``8k+7`` in address order. The
+preliminary accepts and the prescaler pass bits of a crossing are taken
+with its decision, and the rows are updated in the cycles after its L1A.
+Phases below count from the cycle in which the L1A is issued.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Phase
+     - Read port
+     - Write port
+   * - 0
+     - idle
+     - row 7 of the previous crossing
+   * - 1
+     - APB read
+     - idle
+   * - 2
+     - row 0
+     - idle
+   * - 3 to 9
+     - rows 1 to 7
+     - rows 0 to 6
+
+Each row is read, sixteen incrementers add the crossing's bits to the read
+data, and the sum is written back in the next cycle. A stage therefore
+holds one 32-bit add, and a row is read again only ten cycles after it was
+written. No row is ever read in the cycle in which it is written, which an
+assertion checks, so neither reader needs a bypass.
+
+An APB read reaches ``eul_tcs`` in the cycle after its setup phase and is
+served at the first phase 1 from that cycle on. At that point every crossing whose L1A was
+issued before the setup phase has been written, and the next one has not
+started, so the row read from the RAM is the answer. The read completes
+within 13 cycles of its setup phase. A counter clear is applied at a
+crossing boundary. The first crossing counted after it adds its bits to
+zero instead of the read data, and a read that falls between the clear and
+that crossing's L1A returns zero. After reset the eight rows are written
+with zero before the first decision can be made, and reads wait for it.
 
 Configuration
 -------------

@@ -12,7 +12,6 @@ Features not yet built
   tables over the leading objects) are not built. Condition types 4 to 7
   evaluate to false, and the condition word and engine datapath leave room
   for them.
-* The per-algorithm rate counters before and after prescale are not built.
 
 Targets not yet met or not yet measured
 ---------------------------------------
@@ -43,6 +42,11 @@ Targets not yet met or not yet measured
 * The condition and algorithm tables of ``eul_gdl`` are 8 rows of 1,024 bits
   per bank, which map onto 92 register-file tiles of 32 rows, three quarters
   of them unused. This costs area.
+* The rate counters of ``eul_tcs`` use 8 of the 32 rows of their twelve
+  register-file tiles, because every row is read and written once per
+  crossing. Their update goes from the read data of the register file
+  through a 32-bit incrementer into its write port in one cycle. The path
+  has not been through the flow since the counters were added.
 
 Design notes that a user should know
 ------------------------------------
