@@ -84,7 +84,9 @@ module eul_tcs_rate
     end
   end
 
-  // clears since the latest l1a, and the same two cycles late for the read snapshot
+  // clears since the latest l1a, and the same two cycles late for the read
+  // snapshot. A clear written just before a read acts from the cycle after the
+  // read's setup phase, as for the counter registers, so that read misses it.
   logic pend_q;
   logic pend_late_q;
 

@@ -43,7 +43,7 @@ module eul_top
   ctrl_t ctrl;
   logic err_cnt_clear;
   logic rate_req;
-  logic [$clog2(2*NumAlgos)-1:0] rate_word;
+  logic [eul_csr_pkg::RateWordW-1:0] rate_word;
   tbl_rsp_t rate_rsp;
   logic rate_ready;
 

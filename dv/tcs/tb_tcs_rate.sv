@@ -53,7 +53,8 @@ module tb_tcs_rate;
   int resets = 0;
 
   // the count over every crossing whose L1A is before cycle setup and after the
-  // latest clear taking effect by then; a clear taken in cycle x acts from cycle x + 1
+  // latest clear taking effect by then; a clear taken in cycle x comes from a write
+  // completing in x - 1 and acts from cycle x + 1
   function automatic longint expected(int word, int setup);
     int latest;
     longint count;
