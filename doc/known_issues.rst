@@ -5,11 +5,6 @@ Each entry is a known failure, an unmet target or a feature not yet built,
 with its reason. No test of the regression list fails at present
 (``dv/tests/known_failing.txt`` is empty).
 
-Features not yet built
-----------------------
-
-* The per-algorithm rate counters before and after prescale are not built.
-
 Targets not yet met or not yet measured
 ---------------------------------------
 
@@ -47,6 +42,11 @@ Targets not yet met or not yet measured
   timing, and that of the 32-bit window compares behind a six-way select in
   the condition engines, is argued, not measured, because ``eul_gdl`` has
   not been through the OpenROAD flow.
+* The rate counters of ``eul_tcs`` use 8 of the 32 rows of their twelve
+  register-file tiles, because every row is read and written once per
+  crossing. Their update goes from the read data of the register file
+  through a 32-bit incrementer into its write port in one cycle. The path
+  has not been through the flow since the counters were added.
 
 Design notes that a user should know
 ------------------------------------
