@@ -69,8 +69,8 @@ Units
      - 24k
    * - ``eul_tcs``
      - crossing and orbit counters, crossing tag, trigger-enable, vetoes,
-       trigger rules, L1A
-     - accept history
+       trigger rules, L1A, rate counters
+     - accept history, rate counter RAM
      - 6k
    * - ``eul_daq``
      - slots, eight-record derandomizer, AXI4-Stream output
@@ -186,6 +186,9 @@ Storage
    * - slots and records
      - twelve slots of six 256-bit words
      - two ``fakeram7_64x256``
+   * - rate counters
+     - 8 rows of sixteen 32-bit counters, one row per update cycle
+     - twelve ``fakeregfile_32x46`` tiles
 
 The RAM wrappers carry a behavioural model for simulation and an ASAP7
 mapping, selected by ``EUL_ASAP7``, for synthesis. A pipeline read never
@@ -322,8 +325,8 @@ written. No row is ever read in the cycle in which it is written, which an
 assertion checks, so neither reader needs a bypass.
 
 An APB read reaches ``eul_tcs`` in the cycle after its setup phase and is
-served at the first phase 1 from that cycle on. At that point every crossing whose L1A was
-issued before the setup phase has been written, and the next one has not
+served at the first phase 1 from that cycle on. At that point every
+crossing whose L1A was issued before the setup phase has been written, and the next one has not
 started, so the row read from the RAM is the answer. The read completes
 within 13 cycles of its setup phase. A counter clear is applied at a
 crossing boundary. The first crossing counted after it adds its bits to
