@@ -251,4 +251,10 @@
 #define EUL_GDL_ALGO_VETO_MASK 0x7Fu
 #define EUL_GDL_ALGO_PRESCALE_MASK 0x00FFFFFFu
 
+/* RATE counters, read-only, no banks: RATE_PRE[a] at word 2a, RATE_POST[a] at word 2a + 1 */
+#define EUL_RATE_BASE 0x8000u
+#define EUL_RATE_WORDS 128u
+#define EUL_RATE_PRE(a) (EUL_RATE_BASE + 8u * (unsigned)(a))
+#define EUL_RATE_POST(a) (EUL_RATE_BASE + 8u * (unsigned)(a) + 4u)
+
 #endif

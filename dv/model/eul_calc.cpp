@@ -407,37 +407,157 @@ std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSorted
 
 // decision
 
-bool condition(uint64_t w, const Lists& l) {
-  int type = int(w & 7);
-  if (type == 3) return true;
-  if (type == 2) return (l.sum_bits >> ((w >> 3) & 31)) & 1;
-  if (type != 1) return false;
+namespace {
 
-  int obj = int((w >> 3) & 3);
-  uint32_t thr = uint32_t((w >> 5) & 0xFFFF);
-  uint32_t eta_min = uint32_t((w >> 21) & 0x7F);
-  uint32_t eta_max = uint32_t((w >> 28) & 0x7F);
-  uint32_t sel = uint32_t((w >> 35) & 0xFF);
-  uint32_t min_count = uint32_t((w >> 43) & 0xF);
-  uint32_t n = 0;
-  auto in_eta = [&](uint32_t eta) { return eta >= eta_min && eta <= eta_max; };
-  if (obj == 0) {
-    for (int i = 0; i < kSortedEg; ++i) {
-      const EgCand& e = l.eg[i];
-      if (e.valid && e.et >= thr && in_eta(e.eta) && ((sel >> l.cat[i]) & 1)) ++n;
-    }
-  } else if (obj == 1) {
-    for (auto& j : l.jet)
-      if (j.valid && j.et >= thr && in_eta(j.eta)) ++n;
-  } else if (obj == 2) {
-    for (auto& m : l.mu)
-      if (m.valid && m.pt >= thr && in_eta(m.eta) && m.quality >= (sel & 15) && (!((sel >> 4) & 1) || m.isolated))
-        ++n;
+uint32_t field(const CondWord& w, int lo, int width) {
+  uint64_t v = 0;
+  for (int b = 0; b < width; ++b) {
+    int bit = lo + b;
+    v |= uint64_t((w[bit / 32] >> (bit % 32)) & 1) << b;
   }
-  return n >= min_count;
+  return uint32_t(v);
 }
 
-std::bitset<kNumConds> conditions(const std::array<uint64_t, kNumConds>& table, const Lists& lists) {
+struct ListCuts {
+  int list;
+  uint32_t thr, eta_min, eta_max, sel;
+};
+
+bool passes(const PairObject& o, const ListCuts& c) {
+  if (!o.valid || o.list != c.list) return false;
+  if (o.et < c.thr || o.eta < c.eta_min || o.eta > c.eta_max) return false;
+  if (o.list == 0) return (c.sel >> o.cat) & 1;
+  if (o.list == 2) return o.quality >= (c.sel & 15) && (!((c.sel >> 4) & 1) || o.isolated);
+  return true;
+}
+
+int list_size(int list) {
+  if (list == 0) return kSortedEg;
+  if (list == 1) return kSortedJets;
+  if (list == 2) return kSortedMuons;
+  return 0;
+}
+
+}  // namespace
+
+CondWord cond_word(uint64_t low) {
+  CondWord w{};
+  w[0] = uint32_t(low);
+  w[1] = uint32_t(low >> 32);
+  return w;
+}
+
+PairObject pair_object(const Lists& l, int list, int rank) {
+  PairObject o;
+  o.list = list;
+  o.rank = rank;
+  if (list == 0) {
+    const EgCand& e = l.eg[rank];
+    o.valid = e.valid;
+    o.et = e.et;
+    o.eta = e.eta;
+    o.y = 4u * e.eta + 2;
+    o.p = 4u * e.phi + 2;
+    o.cat = l.cat[rank];
+  } else if (list == 1) {
+    const Jet& j = l.jet[rank];
+    o.valid = j.valid;
+    o.et = j.et;
+    o.eta = j.eta;
+    o.y = 8u * j.eta;
+    o.p = (8u * j.phi + 8) % 256;
+  } else if (list == 2) {
+    const Muon& m = l.mu[rank];
+    o.valid = m.valid;
+    o.et = m.pt;
+    o.eta = m.eta;
+    o.y = m.eta;
+    o.p = m.phi;
+    o.quality = m.quality;
+    o.isolated = m.isolated;
+  }
+  return o;
+}
+
+int pair_deta(const PairObject& a, const PairObject& b) { return std::abs(int(a.y) - int(b.y)); }
+
+int pair_dphi(const PairObject& a, const PairObject& b) {
+  int d = (int(a.p) - int(b.p) + 256) % 256;
+  return std::min(d, 256 - d);
+}
+
+// std::round takes halves away from zero
+int32_t pair_cosh(int deta) { return int32_t(std::round(1024.0 * std::cosh(0.025 * deta))); }
+
+int32_t pair_cos(int dphi) { return int32_t(std::round(1024.0 * std::cos(2.0 * std::acos(-1.0) * dphi / 256.0))); }
+
+uint32_t pair_m2(uint32_t e1, uint32_t e2, int deta, int dphi) {
+  static const auto ch = [] {
+    std::array<int32_t, 128> t{};
+    for (int d = 0; d < 128; ++d) t[d] = pair_cosh(d);
+    return t;
+  }();
+  static const auto cs = [] {
+    std::array<int32_t, 129> t{};
+    for (int q = 0; q <= 128; ++q) t[q] = pair_cos(q);
+    return t;
+  }();
+  int64_t diff = int64_t(ch[deta & 127]) - cs[std::min(dphi, 128)];
+  uint64_t m2 = uint64_t(e1) * e2 * uint64_t(diff) / 512;
+  return m2 > 0xFFFFFFFFull ? 0xFFFFFFFFu : uint32_t(m2);
+}
+
+bool condition(uint64_t low, const Lists& l) { return condition(cond_word(low), l); }
+
+bool condition(const CondWord& w, const Lists& l) {
+  int type = int(field(w, 0, 3));
+  if (type == 3) return true;
+  if (type == 2) return (l.sum_bits >> field(w, 3, 5)) & 1;
+  if (type != 1 && type != 4) return false;
+
+  ListCuts a{int(field(w, 3, 2)), field(w, 5, 16), field(w, 21, 7), field(w, 28, 7), field(w, 35, 8)};
+
+  if (type == 1) {
+    uint32_t n = 0;
+    for (int i = 0; i < list_size(a.list); ++i) n += passes(pair_object(l, a.list, i), a);
+    return n >= field(w, 43, 4);
+  }
+
+  // pair over the leading four of each list
+  ListCuts b{int(field(w, 47, 2)), field(w, 64, 16), field(w, 80, 7), field(w, 87, 7), field(w, 56, 8)};
+  bool deta_on = field(w, 49, 1), dphi_on = field(w, 50, 1), m2_on = field(w, 51, 1);
+  uint32_t dphi_min = field(w, 96, 8), dphi_max = field(w, 104, 8);
+  uint32_t deta_min = field(w, 112, 7), deta_max = field(w, 119, 7);
+  uint32_t m2_min = field(w, 128, 32), m2_max = field(w, 160, 32);
+  if (a.list == 3 || b.list == 3) return false;
+
+  auto windows = [&](const PairObject& x, const PairObject& y) {
+    uint32_t deta = uint32_t(pair_deta(x, y)), dphi = uint32_t(pair_dphi(x, y));
+    if (deta_on && (deta < deta_min || deta > deta_max)) return false;
+    if (dphi_on && (dphi < dphi_min || dphi > dphi_max)) return false;
+    if (m2_on) {
+      uint32_t m2 = pair_m2(x.et, y.et, int(deta), int(dphi));
+      if (m2 < m2_min || m2 > m2_max) return false;
+    }
+    return true;
+  };
+
+  for (int i = 0; i < 4; ++i) {
+    PairObject x = pair_object(l, a.list, i);
+    if (!x.valid) continue;
+    for (int k = 0; k < 4; ++k) {
+      if (a.list == b.list && k <= i) continue;
+      PairObject y = pair_object(l, b.list, k);
+      if (!y.valid) continue;
+      bool legs = passes(x, a) && passes(y, b);
+      if (a.list == b.list) legs = legs || (passes(y, a) && passes(x, b));
+      if (legs && windows(x, y)) return true;
+    }
+  }
+  return false;
+}
+
+std::bitset<kNumConds> conditions(const std::array<CondWord, kNumConds>& table, const Lists& lists) {
   std::bitset<kNumConds> b;
   for (int i = 0; i < kNumConds; ++i) b[i] = condition(table[i], lists);
   return b;

@@ -9,6 +9,7 @@ namespace {
 constexpr uint64_t kNever = ~0ull;
 constexpr uint32_t kId = 0x45554C31u;
 constexpr int kHistory = 64;
+constexpr uint32_t kRateBase = 0x8000;
 
 struct RegInfo {
   uint32_t mask;
@@ -37,12 +38,12 @@ bool bank_info(uint32_t off, RegInfo& info) {
 }
 
 // table number and word index of a table address, -1 when unmapped
-int table_of(uint32_t addr, uint32_t& word) {
+int table_of(uint32_t addr, uint32_t& word, bool legacy) {
   struct T {
     uint32_t base;
     uint32_t words;
   };
-  static const T tables[4] = {{0x4000, 80}, {0x4800, 320}, {0x6000, 256}, {0x7000, 256}};
+  const T tables[4] = {{0x4000, 80}, {0x4800, 320}, {0x6000, legacy ? 256u : 1024u}, {0x7000, 256}};
   for (int i = 0; i < 4; ++i)
     if (addr >= tables[i].base && addr < tables[i].base + 4 * tables[i].words) {
       word = (addr - tables[i].base) / 4;
@@ -51,10 +52,14 @@ int table_of(uint32_t addr, uint32_t& word) {
   return -1;
 }
 
-uint32_t table_mask(int table, uint32_t word) {
+uint32_t table_mask(int table, uint32_t word, bool legacy) {
+  // reserved condition bits [55:52], [95:94] and [127:126], and words 6 and 7
+  static const uint32_t cond[8] = {0xFFFFFFFF, 0xFF0FFFFF, 0x3FFFFFFF, 0x3FFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0, 0};
   switch (table) {
     case 1: return 0xFFFF;
-    case 2: return word % 2 ? 0x7FFF : 0xFFFFFFFF;
+    case 2:
+      if (legacy) return word % 2 ? 0x7FFF : 0xFFFFFFFF;
+      return cond[word % 8];
     case 3: {
       static const uint32_t m[4] = {0x7F7F7F7F, 0x7F, 0xFFFFFFFF, 0xFFFFFF};
       return m[word % 4];
@@ -194,9 +199,16 @@ calc::MuonConfig Bank::muo() const {
   return c;
 }
 
-std::array<uint64_t, kNumConds> Bank::conds() const {
-  std::array<uint64_t, kNumConds> c{};
-  for (int i = 0; i < kNumConds; ++i) c[i] = uint64_t(gdl_cond[2 * i]) | (uint64_t(gdl_cond[2 * i + 1]) << 32);
+std::array<calc::CondWord, kNumConds> Bank::conds(bool legacy) const {
+  std::array<calc::CondWord, kNumConds> c{};
+  for (int i = 0; i < kNumConds; ++i) {
+    if (legacy) {
+      c[i][0] = gdl_cond[2 * i];
+      c[i][1] = gdl_cond[2 * i + 1];
+      continue;
+    }
+    for (int j = 0; j < kCondWords; ++j) c[i][j] = gdl_cond[8 * i + j];
+  }
   return c;
 }
 
@@ -248,8 +260,12 @@ void Model::reset_all() {
   records.clear();
   decisions.clear();
   acc_.fill(0);
+  rate_pre_.fill(0);
+  rate_post_.fill(0);
+  rate_log_.clear();
   ps_clear_at_.clear();
   cnt_clear_at_.clear();
+  err_clear_at_.clear();
   event_cnt_ = dead_cnt_ = 0;
   accept_hist_.clear();
   held_ = 0;
@@ -334,14 +350,19 @@ void Model::step(const Pins& p) {
     ps_clear_at_.pop_front();
     acc_.fill(0);
   }
+  // counters restart with the decision made in this cycle, whose L1A is issued in the next
   while (!cnt_clear_at_.empty() && cnt_clear_at_.front() <= cycle_) {
     cnt_clear_at_.pop_front();
     event_cnt_ = dead_cnt_ = 0;
+    rate_pre_.fill(0);
+    rate_post_.fill(0);
+    rate_log_.clear();
+    post(cycle_, cycle_ + 1, [](Visible& v) { v.event_cnt = v.dead_cnt = 0; });
+  }
+  while (!err_clear_at_.empty() && err_clear_at_.front() <= cycle_) {
+    err_clear_at_.pop_front();
     for (auto& s : lanes_) s.err_count = 0;
-    post(cycle_, cycle_, [](Visible& v) {
-      v.event_cnt = v.dead_cnt = 0;
-      v.err_count.fill(0);
-    });
+    post(cycle_, cycle_, [](Visible& v) { v.err_count.fill(0); });
   }
 
   // link ready from the state of the cycle before
@@ -725,7 +746,7 @@ void Model::evaluate(CrossingResult& x) {
   x.lists.mu = calc::sort_muons(x.muons);
   x.lists.sum_bits = x.sums.bits;
 
-  x.cond = calc::conditions(b.conds(), x.lists);
+  x.cond = calc::conditions(b.conds(legacy_cond_layout), x.lists);
   x.algo_pre = 0;
   if (x.tag.trig_en)
     for (int a = 0; a < kNumAlgos; ++a)
@@ -741,6 +762,14 @@ void Model::decide(CrossingResult& x, const Pins& p) {
     if ((x.algo_pre >> a) & 1)
       if (calc::prescale(acc_[a], b.algo(a).prescale)) passed |= 1ull << a;
   x.algo_post = passed & b.gdl_mask();
+
+  // rate counters, before the mask and the vetoes
+  for (int a = 0; a < kNumAlgos; ++a) {
+    rate_pre_[a] += uint32_t((x.algo_pre >> a) & 1);
+    rate_post_[a] += uint32_t((passed >> a) & 1);
+  }
+  rate_log_.push_back(RateStep{x.tag.start + kLatency, x.algo_pre, passed});
+  while (rate_log_.size() > kHistory) rate_log_.pop_front();
   x.final_or = x.algo_post != 0;
 
   held_ = int(accepted_ - done_);
@@ -881,9 +910,19 @@ uint32_t Model::bank_open_mask(uint32_t off, bool shadow, int table, uint32_t wo
   return m;
 }
 
-ApbResp Model::apb_read(uint32_t addr) {
+uint32_t Model::rate(int word, uint64_t setup) const {
+  int a = word / 2;
+  bool post_side = word % 2;
+  uint32_t v = post_side ? rate_post_[a] : rate_pre_[a];
+  for (auto& step : rate_log_)
+    if (step.cycle >= setup) v -= uint32_t(((post_side ? step.post : step.pre) >> a) & 1);
+  return v;
+}
+
+ApbResp Model::apb_read(uint32_t addr, uint64_t setup) {
   ApbResp r;
   uint32_t a = addr & 0xFFFC;
+  if (setup == kNever) setup = cycle_ - 1;
   bool pend_open = swap_flipped_ && cycle_ >= swap_window_.first && cycle_ <= swap_window_.second;
 
   if (a < 0x1000) {
@@ -921,8 +960,18 @@ ApbResp Model::apb_read(uint32_t addr) {
     return r;
   }
 
+  // rate counters have no banks, so a pending swap does not block them
+  if (a >= kRateBase) {
+    if (a >= kRateBase + 4 * kRateWords) {
+      r.err = true;
+      return r;
+    }
+    r.rdata = rate(int((a - kRateBase) / 4), setup);
+    return r;
+  }
+
   uint32_t word = 0;
-  int table = table_of(a, word);
+  int table = table_of(a, word, legacy_cond_layout);
   if (table < 0) {
     r.err = true;
     return r;
@@ -938,11 +987,11 @@ ApbResp Model::apb_read(uint32_t addr) {
   return r;
 }
 
-ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb) {
+ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t done) {
   ApbResp r;
   uint32_t a = addr & 0xFFFC;
   uint32_t bm = byte_mask(strb);
-  uint64_t c = cycle_;
+  uint64_t c = done == kNever ? cycle_ : done;
   bool pend_open = swap_flipped_ && c >= swap_window_.first && c <= swap_window_.second;
 
   if (a < 0x1000) {
@@ -959,8 +1008,11 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb) {
         swap_req_cycle_ = c;
         post(c, c, [](Visible& v) { v.swap_pending = true; });
       }
-      if (w & 2) ps_clear_at_.push_back(c + 2);
-      if (w & 4) cnt_clear_at_.push_back(c + 2);
+      if (w & 2) ps_clear_at_.push_back(c + 13);
+      if (w & 4) {
+        cnt_clear_at_.push_back(c + 1);
+        err_clear_at_.push_back(c + 2);
+      }
     } else if (a == 0x0C) {
       uint32_t clr = w & 7;
       post(c, c, [clr](Visible& v) { v.events &= ~clr; });
@@ -999,8 +1051,13 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb) {
     return r;
   }
 
+  if (a >= kRateBase) {
+    r.err = true;
+    return r;
+  }
+
   uint32_t word = 0;
-  int table = table_of(a, word);
+  int table = table_of(a, word, legacy_cond_layout);
   if (table < 0 || strb != 0xF) {
     r.err = true;
     return r;
@@ -1011,7 +1068,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb) {
     return r;
   }
   r.err_open = pend_open;
-  table_ref(banks_[active_bank_ ^ 1], table, word) = wdata & table_mask(table, word);
+  table_ref(banks_[active_bank_ ^ 1], table, word) = wdata & table_mask(table, word, legacy_cond_layout);
   return r;
 }
 

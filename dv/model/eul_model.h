@@ -34,6 +34,8 @@ constexpr int kLatency = 96;
 constexpr int kRecordBeats = 24;
 constexpr int kMaxHeld = 6;
 constexpr int kPuBins = 16;
+constexpr int kCondWords = 6;
+constexpr int kRateWords = 2 * kNumAlgos;
 
 namespace calc {
 
@@ -197,8 +199,34 @@ struct Lists {
   uint32_t sum_bits = 0;
 };
 
-bool condition(uint64_t word, const Lists& lists);
-std::bitset<kNumConds> conditions(const std::array<uint64_t, kNumConds>& table, const Lists& lists);
+// condition bits [191:0], word j holding bits [32j+31:32j]
+using CondWord = std::array<uint32_t, kCondWords>;
+CondWord cond_word(uint64_t low);
+
+bool condition(const CondWord& word, const Lists& lists);
+bool condition(uint64_t low, const Lists& lists);
+std::bitset<kNumConds> conditions(const std::array<CondWord, kNumConds>& table, const Lists& lists);
+
+// pair kinematics
+int32_t pair_cosh(int deta);  // CH[d]
+int32_t pair_cos(int dphi);   // CS[q]
+uint32_t pair_m2(uint32_t e1, uint32_t e2, int deta, int dphi);
+
+struct PairObject {
+  bool valid = false;
+  int list = 0;      // 0 e/gamma, 1 jet, 2 muon
+  int rank = 0;      // entry of the sorted list
+  uint32_t et = 0;   // ET, pT for muons
+  uint32_t eta = 0;  // in the object's own units
+  uint32_t y = 0;    // quarter rings
+  uint32_t p = 0;    // quarter columns
+  uint32_t cat = 0;
+  uint32_t quality = 0;
+  bool isolated = false;
+};
+PairObject pair_object(const Lists& lists, int list, int rank);
+int pair_deta(const PairObject& a, const PairObject& b);
+int pair_dphi(const PairObject& a, const PairObject& b);
 
 struct AlgoConfig {
   std::array<uint8_t, 4> cond{};
@@ -226,7 +254,7 @@ struct Bank {
   std::map<uint32_t, uint32_t> reg;           // offset to value, mapped registers only
   std::array<uint32_t, 80> cal_mask{};
   std::array<uint32_t, 320> cal_pu{};
-  std::array<uint32_t, 256> gdl_cond{};
+  std::array<uint32_t, 1024> gdl_cond{};
   std::array<uint32_t, 256> gdl_algo{};
 
   uint32_t get(uint32_t off) const;
@@ -236,7 +264,8 @@ struct Bank {
   calc::SumConfig sum() const;
   calc::TrkConfig trk() const;
   calc::MuonConfig muo() const;
-  std::array<uint64_t, kNumConds> conds() const;
+  // legacy: two words per condition at w = 2i + j, bits [63:0] only
+  std::array<calc::CondWord, kNumConds> conds(bool legacy = false) const;
   calc::AlgoConfig algo(int a) const;
   uint64_t gdl_mask() const;
   void reset();
@@ -349,9 +378,14 @@ class Model {
 
   void step(const Pins& p);
   uint64_t cycle() const { return cycle_; }
-  ApbResp apb_write(uint32_t addr, uint32_t wdata, uint8_t strb);
-  ApbResp apb_read(uint32_t addr);
+  // done is the cycle in which a write completes and setup the setup phase of a read; by default the
+  // write completes in the current cycle and the read was set up in the cycle before
+  ApbResp apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t done = ~0ull);
+  ApbResp apb_read(uint32_t addr, uint64_t setup = ~0ull);
   void record_done();
+
+  // the rate counter of word w (RATE_PRE[a] at 2a, RATE_POST[a] at 2a + 1) as a read set up in that cycle sees it
+  uint32_t rate(int word, uint64_t setup) const;
 
   std::deque<Decision> decisions;
   std::deque<Record> records;
@@ -384,6 +418,10 @@ class Model {
   // Off, a frame of crossing C-1 must carry C's number minus 1, which fails at the alignment marker
   // for skews 10 to 12. On, it must carry the number in the tag of crossing C-1.
   bool lock_uses_previous_tag = false;
+
+  // Condition table in the two-word layout (w = 2i + j, 256 words, bits [63:0]) that came before the
+  // 192-bit conditions. Off, the table follows the specification (w = 8i + j, 1024 words).
+  bool legacy_cond_layout = false;
 
  private:
   struct Event {
@@ -467,8 +505,15 @@ class Model {
   std::deque<CrossingResult> history_;
   std::deque<uint64_t> pending_;
 
+  struct RateStep {
+    uint64_t cycle;
+    uint64_t pre, post;
+  };
+
   std::array<uint32_t, kNumAlgos> acc_{};
-  std::deque<uint64_t> ps_clear_at_, cnt_clear_at_;
+  std::array<uint32_t, kNumAlgos> rate_pre_{}, rate_post_{};
+  std::deque<RateStep> rate_log_;
+  std::deque<uint64_t> ps_clear_at_, cnt_clear_at_, err_clear_at_;
   uint32_t event_cnt_ = 0;
   uint32_t dead_cnt_ = 0;
   std::deque<uint8_t> accept_hist_;

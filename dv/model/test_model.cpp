@@ -628,7 +628,18 @@ int main() {
     c.expect(!b.wr(0x7000 + 4 * 3, 0xFFFFFFFF).err, "table write");
     c.eq(b.rd(0x700C).rdata, 0xFFFFFFu, "prescale field");
     b.wr(0x6004, 0xFFFFFFFF);
-    c.eq(b.rd(0x6004).rdata, 0x7FFFu, "condition bits 63:47 reserved");
+    c.eq(b.rd(0x6004).rdata, 0xFF0FFFFFu, "condition bits 55:52 reserved");
+    b.wr(0x6008, 0xFFFFFFFF);
+    b.wr(0x600C, 0xFFFFFFFF);
+    c.eq(b.rd(0x6008).rdata, 0x3FFFFFFFu, "condition bits 95:94 reserved");
+    c.eq(b.rd(0x600C).rdata, 0x3FFFFFFFu, "condition bits 127:126 reserved");
+    auto w6 = b.wr(0x6000 + 4 * 8 * 127 + 4 * 6, 0xFFFFFFFF);
+    c.expect(!w6.err, "reserved condition word takes the write");
+    c.eq(b.rd(0x6000 + 4 * 8 * 127 + 4 * 6).rdata, 0u, "reserved condition word reads 0");
+    c.expect(!b.rd(0x6FFC).err && b.rd(0x7000 - 0x1000 + 0x1000).err == false, "last condition word mapped");
+    c.expect(b.rd(0x8000).err == false && b.rd(0x81FC).err == false, "rate counters mapped");
+    c.expect(b.rd(0x8200).err, "past the rate counters");
+    c.expect(b.wr(0x8000, 0).err && b.wr(0x81FC, 0).err, "rate counters are read-only");
     b.wr(0x4804, 0xFFFFFFFF);
     c.eq(b.rd(0x4804).rdata, 0xFFFFu, "pile-up word");
     c.expect(b.rd(0x4000 + 4 * 80).err, "past CAL_MASK");
@@ -1128,6 +1139,283 @@ int main() {
     s = b.rd(0x0008);
     c.expect((s.mask >> 1 & 1) && !(s.rdata >> 1 & 1), "pending clear after the window");
     c.expect(!(s.mask >> 5 & 1), "derandomizer busy is open");
+  });
+
+  run("cond_table_legacy_layout", [&](Check& c) {
+    Bench b;
+    b.m.legacy_cond_layout = true;
+    b.reset();
+    b.run(40);
+    b.wr(0x6004, 0xFFFFFFFF);
+    c.eq(b.rd(0x6004).rdata, 0x7FFFu, "two-word layout keeps bits 63:47 reserved");
+    c.expect(b.rd(0x6400).err, "two-word layout ends at word 255");
+    b.wr(0x6000 + 4 * 2 * 5, 3);
+    c.expect(b.m.bank(1).conds(true)[5][0] == 3, "condition 5 at word 10");
+  });
+
+  // pair conditions
+
+  run("pair_tables", [](Check& c) {
+    c.eq(calc::pair_cosh(0), 1024, "CH[0]");
+    c.eq(calc::pair_cosh(127), 12272, "CH[127]");
+    c.eq(calc::pair_cos(0), 1024, "CS[0]");
+    c.eq(calc::pair_cos(64), 0, "CS[64]");
+    c.eq(calc::pair_cos(128), -1024, "CS[128]");
+    const double pi = std::acos(-1.0);
+    for (int d = 0; d < 128; ++d) {
+      double exact = 1024.0 * std::cosh(0.025 * d);
+      c.expect(std::fabs(calc::pair_cosh(d) - exact) <= 0.5, "CH within 0.5 at " + std::to_string(d));
+      for (int q = 0; q <= 128; ++q)
+        c.expect(calc::pair_cosh(d) - calc::pair_cos(q) >= 0, "CH - CS never negative");
+    }
+    for (int q = 0; q <= 128; ++q) {
+      double exact = 1024.0 * std::cos(2.0 * pi * q / 256.0);
+      c.expect(std::fabs(calc::pair_cos(q) - exact) <= 0.5, "CS within 0.5 at " + std::to_string(q));
+    }
+  });
+
+  run("pair_m2_against_double", [](Check& c) {
+    const double pi = std::acos(-1.0);
+    uint64_t state = 0x1234567887654321ull;
+    auto next = [&state](uint32_t n) {
+      state = state * 6364136223846793005ull + 1442695040888963407ull;
+      return uint32_t((state >> 33) % n);
+    };
+    auto check = [&](uint32_t e1, uint32_t e2, int d, int q) {
+      uint32_t m2 = calc::pair_m2(e1, e2, d, q);
+      double exact = 2.0 * e1 * e2 * (std::cosh(0.025 * d) - std::cos(2.0 * pi * q / 256.0));
+      double bound = double(e1) * e2 / 512.0 + 1.0;
+      if (m2 == 0xFFFFFFFFu) {
+        c.expect(exact + bound >= 4294967295.0, "saturated M2 below 2^32 - 1 at " + std::to_string(e1) + "," +
+                                                     std::to_string(e2) + "," + std::to_string(d) + "," +
+                                                     std::to_string(q));
+        return;
+      }
+      if (std::fabs(double(m2) - exact) > bound)
+        c.expect(false, "M2 " + std::to_string(m2) + " exact " + std::to_string(exact) + " at " + std::to_string(e1) +
+                            "," + std::to_string(e2) + "," + std::to_string(d) + "," + std::to_string(q));
+    };
+    for (int i = 0; i < 200000; ++i) {
+      uint32_t lim1 = i % 3 == 0 ? 4096 : (i % 3 == 1 ? 65536 : 512);
+      uint32_t lim2 = i % 5 == 0 ? 65536 : 4096;
+      check(next(lim1), next(lim2), int(next(128)), int(next(129)));
+    }
+    const uint32_t ets[] = {0, 1, 2, 511, 4095, 65535};
+    for (uint32_t e1 : ets)
+      for (uint32_t e2 : ets)
+        for (int d : {0, 1, 63, 126, 127})
+          for (int q : {0, 1, 64, 127, 128}) check(e1, e2, d, q);
+    c.eq(calc::pair_m2(65535, 65535, 127, 128), 0xFFFFFFFFu, "saturates");
+    c.eq(calc::pair_m2(100, 100, 0, 0), 0u, "zero separation");
+    // 100 * 50 * (CH[8] - CS[0]) / 512 with CH[8] = round(1024 cosh 0.2) = round(1044.55) = 1045
+    c.eq(calc::pair_m2(100, 50, 8, 0), 100 * 50 * 21 / 512, "small separation");
+  });
+
+  run("pair_conditions", [](Check& c) {
+    auto put = [](calc::CondWord& w, int lo, int width, uint64_t v) {
+      for (int b = 0; b < width; ++b)
+        if ((v >> b) & 1) w[(lo + b) / 32] |= 1u << ((lo + b) % 32);
+    };
+    struct Leg {
+      int list;
+      uint32_t thr, eta_min, eta_max, sel;
+    };
+    auto pair = [&](Leg a, Leg b, int deta_min, int deta_max, int dphi_min, int dphi_max, int64_t m2_min,
+                    int64_t m2_max) {
+      calc::CondWord w{};
+      put(w, 0, 3, 4);
+      put(w, 3, 2, a.list);
+      put(w, 5, 16, a.thr);
+      put(w, 21, 7, a.eta_min);
+      put(w, 28, 7, a.eta_max);
+      put(w, 35, 8, a.sel);
+      put(w, 47, 2, b.list);
+      put(w, 56, 8, b.sel);
+      put(w, 64, 16, b.thr);
+      put(w, 80, 7, b.eta_min);
+      put(w, 87, 7, b.eta_max);
+      if (deta_min >= 0) {
+        put(w, 49, 1, 1);
+        put(w, 112, 7, deta_min);
+        put(w, 119, 7, deta_max);
+      }
+      if (dphi_min >= 0) {
+        put(w, 50, 1, 1);
+        put(w, 96, 8, dphi_min);
+        put(w, 104, 8, dphi_max);
+      }
+      if (m2_min >= 0) {
+        put(w, 51, 1, 1);
+        put(w, 128, 32, uint64_t(m2_min));
+        put(w, 160, 32, uint64_t(m2_max));
+      }
+      return w;
+    };
+    calc::Lists l;
+    // e/gamma at (ring, column): y = 4r + 2, p = 4c + 2
+    l.eg[0] = {true, 5, 63, 100};
+    l.cat[0] = 1;
+    l.eg[1] = {true, 8, 0, 60};
+    l.cat[1] = 0;
+    l.eg[2] = {true, 10, 20, 40};
+    l.cat[2] = 2;
+    l.eg[4] = {true, 5, 1, 30};  // fifth entry, not among the leading four
+    Leg eg_any{0, 0, 0, 127, 7};
+    // the seam pair: deta 12, dphi 4
+    c.expect(calc::condition(pair(eg_any, eg_any, 12, 12, 4, 4, -1, 0), l), "seam pair at exact windows");
+    c.expect(!calc::condition(pair(eg_any, eg_any, 13, 20, 4, 4, -1, 0), l), "deta min + 1");
+    c.expect(!calc::condition(pair(eg_any, eg_any, 0, 11, 4, 4, -1, 0), l), "deta max - 1");
+    c.expect(!calc::condition(pair(eg_any, eg_any, 12, 12, 5, 9, -1, 0), l), "dphi min + 1");
+    c.expect(!calc::condition(pair(eg_any, eg_any, 12, 12, 0, 3, -1, 0), l), "dphi max - 1");
+    // entry 4 would pair with entry 0 at deta 0, dphi 8, but only entries 0 to 3 count
+    c.expect(!calc::condition(pair(eg_any, eg_any, 0, 0, -1, 0, -1, 0), l), "fifth entry ignored");
+    // either assignment: leg A needs cat 2 (entry 2), leg B ET >= 90 (entry 0)
+    Leg cat2{0, 0, 0, 127, 4}, big{0, 90, 0, 127, 7};
+    c.expect(calc::condition(pair(big, cat2, -1, 0, -1, 0, -1, 0), l), "legs swapped");
+    c.expect(calc::condition(pair(cat2, big, -1, 0, -1, 0, -1, 0), l), "legs in order");
+    c.expect(!calc::condition(pair(cat2, cat2, -1, 0, -1, 0, -1, 0), l), "one object never pairs with itself");
+    Leg eta_cut{0, 0, 9, 19, 7};
+    c.expect(calc::condition(pair(eta_cut, eg_any, -1, 0, -1, 0, -1, 0), l), "eta cut leaves entry 2");
+    c.expect(!calc::condition(pair(eta_cut, eta_cut, -1, 0, -1, 0, -1, 0), l), "only entry 2 inside eta 9..19");
+    // M2 window from the tables: entries 0 and 1, deta 12, dphi 4
+    uint32_t m2 = calc::pair_m2(100, 60, 12, 4);
+    c.expect(calc::condition(pair(big, Leg{0, 60, 0, 127, 1}, -1, 0, -1, 0, m2, m2), l), "M2 at min and max");
+    c.expect(!calc::condition(pair(big, Leg{0, 60, 0, 127, 1}, -1, 0, -1, 0, m2 + 1, 0xFFFFFFFF), l), "M2 min + 1");
+    c.expect(!calc::condition(pair(big, Leg{0, 60, 0, 127, 1}, -1, 0, -1, 0, 0, m2 - 1), l), "M2 max - 1");
+    // invalid entries never pair, list 3 has no objects
+    calc::Lists one;
+    one.eg[0] = {true, 5, 3, 100};
+    one.eg[1] = {false, 5, 3, 100};
+    c.expect(!calc::condition(pair(eg_any, eg_any, -1, 0, -1, 0, -1, 0), one), "invalid entry");
+    c.expect(!calc::condition(pair(Leg{3, 0, 0, 127, 0}, eg_any, -1, 0, -1, 0, -1, 0), l), "list 3");
+    // e/gamma with a muon and a jet: different lists need not be distinct entries of one list
+    one.mu[0].valid = true;
+    one.mu[0].eta = 22;
+    one.mu[0].phi = 14;
+    one.mu[0].pt = 40;
+    one.mu[0].quality = 3;
+    one.jet[0] = {true, 2, 0, 200};
+    Leg mu{2, 40, 0, 127, 3};
+    c.expect(calc::condition(pair(eg_any, mu, 0, 0, 0, 0, -1, 0), one), "e/gamma and muon at one position");
+    c.expect(!calc::condition(pair(eg_any, Leg{2, 41, 0, 127, 0}, -1, 0, -1, 0, -1, 0), one), "muon pT cut");
+    c.expect(!calc::condition(pair(eg_any, Leg{2, 0, 0, 127, 4}, -1, 0, -1, 0, -1, 0), one), "muon quality cut");
+    c.expect(!calc::condition(pair(eg_any, Leg{2, 0, 0, 127, 0x10}, -1, 0, -1, 0, -1, 0), one), "muon isolation");
+    // jet (2, 0): y = 16, p = 8; e/gamma (5, 3): y = 22, p = 14
+    c.expect(calc::condition(pair(Leg{1, 200, 2, 2, 0}, eg_any, 6, 6, 6, 6, -1, 0), one), "jet and e/gamma");
+    // count conditions written as 64 bits keep their meaning
+    c.expect(calc::condition(1ull | (0ull << 3) | (90ull << 5) | (127ull << 28) | (7ull << 35) | (1ull << 43), l),
+             "count condition");
+  });
+
+  // rate counters and clear boundaries
+
+  auto always = [](Bench& b, uint32_t prescale, uint64_t mask) {
+    b.drain_cycles = 1;
+    b.reset();
+    b.run(40);
+    b.wr(0x6000, 3);
+    for (int a = 0; a < 3; ++a) {
+      b.wr(0x7000 + 16 * a, 0);
+      b.wr(0x7000 + 16 * a + 8, 1u << 31);
+      b.wr(0x7000 + 16 * a + 12, a == 1 ? prescale : 256);
+    }
+    b.wr(0x1180, uint32_t(mask));
+    b.wr(0x0004, 1);
+    b.start();
+    b.markers.insert(1);
+  };
+
+  run("rate_counters_read_setup", [&](Check& c) {
+    Bench b;
+    always(b, 640, 1);
+    b.run_to(b.t0 + 10 * 60);
+    auto count = [&](int a, uint64_t setup) {
+      uint32_t n = 0;
+      for (auto& d : b.m.decisions)
+        if (d.cycle < setup) n += uint32_t((d.algo_pre >> a) & 1);
+      return n;
+    };
+    uint32_t pre = count(0, ~0ull);
+    c.expect(pre > 30, "counted crossings");
+    // a read set up at every phase around an L1A
+    bool ok = true;
+    for (int i = 0; i < 12; ++i) {
+      uint64_t setup = b.t - 1;
+      auto r = b.m.apb_read(0x8000 + 8 * 2, setup);
+      if (r.err || r.rdata != count(2, setup)) ok = false;
+      b.edge();
+    }
+    c.expect(ok, "RATE_PRE[2] over the L1As before the setup phase");
+    // algorithm 1 is masked and prescaled by 2.5, and still counted
+    uint32_t pre1 = b.m.rate(2, b.t - 1), post1 = b.m.rate(3, b.t - 1);
+    c.eq(post1, uint64_t(pre1) * 256 / 640, "RATE_POST[1] of a masked algorithm");
+    c.expect(pre1 > 30, "RATE_PRE[1] counts a masked algorithm");
+    uint32_t enabled = 0;
+    for (auto& d : b.m.decisions) enabled += d.trig_en && d.cycle < b.t - 1;
+    c.eq(b.m.rate(0, b.t - 1), enabled, "RATE_PRE[0] counts the enabled crossings only");
+    // readable while a swap is pending
+    b.wr(0x0004, 1);
+    c.expect(b.m.swap_pending() && !b.rd(0x8000).err, "read while a swap is pending");
+    c.expect(b.rd(0x4000).err, "table read while a swap is pending");
+  });
+
+  run("cnt_clear_boundary", [&](Check& c) {
+    for (int phase = 0; phase < 10; ++phase) {
+      Bench b;
+      always(b, 256, 1);
+      b.run_to(b.t0 + 10 * 40 + phase);
+      auto w = b.wr(0x0004, 4);
+      uint64_t done = b.m.cycle();
+      c.expect(!w.err, "CNT_CLEAR");
+      b.run(300);
+      uint32_t accepts_after = 0, first_after = 0, n = 0;
+      bool first_seen = false;
+      for (auto& d : b.m.decisions) {
+        if (!d.accept) continue;
+        if (d.cycle >= done + 2) {
+          if (!first_seen) first_after = n;
+          first_seen = true;
+          ++accepts_after;
+        }
+        ++n;
+      }
+      c.expect(first_seen && first_after < b.m.records.size(), "accepts after the clear");
+      if (!first_seen || first_after >= b.m.records.size()) return;
+      c.eq(b.m.records[first_after].beat[0] >> 32, 0, "event number 0 at the first L1A in c + 2 or later");
+      c.expect(first_after > 20 && (b.m.records[first_after - 1].beat[0] >> 32) == first_after - 1,
+               "earlier accepts keep their numbers");
+      uint32_t pre_after = 0;
+      for (auto& d : b.m.decisions) pre_after += d.cycle >= done + 2 && d.cycle < b.t - 1 && (d.algo_pre & 1);
+      c.eq(b.m.rate(0, b.t - 1), pre_after, "RATE_PRE[0] from c + 2 at phase " + std::to_string(phase));
+      auto r = b.rd(0x0018);
+      c.eq(r.rdata & r.mask, accepts_after & r.mask, "EVENT_CNT from c + 2");
+    }
+  });
+
+  run("ps_clear_boundary", [&](Check& c) {
+    for (int phase = 0; phase < 10; ++phase) {
+      Bench b;
+      always(b, 1000, 3);
+      b.run_to(b.t0 + 10 * 40 + phase);
+      b.wr(0x0004, 2);
+      uint64_t done = b.m.cycle();
+      b.run(400);
+      // independent prescaler of algorithm 1, cleared before the first L1A in c + 14 or later
+      uint32_t acc = 0;
+      bool cleared = false, ok = true;
+      for (auto& d : b.m.decisions) {
+        if (!cleared && d.cycle >= done + 14) {
+          acc = 0;
+          cleared = true;
+        }
+        if (!(d.algo_pre & 2)) continue;
+        acc += 256;
+        bool pass = acc >= 1000;
+        if (pass) acc -= 1000;
+        if (pass != bool(d.algo_post & 2)) ok = false;
+      }
+      c.expect(cleared && ok, "prescaler restarts at the first L1A in c + 14 or later, phase " + std::to_string(phase));
+    }
   });
 
   std::printf("%d failure(s)\n", failures);

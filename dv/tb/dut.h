@@ -40,6 +40,8 @@ class Dut {
   virtual const char* kind() const = 0;
   // assertion failures inside the design so far
   virtual int assertion_failures() const { return 0; }
+  // condition table layout of a model in place of the design
+  virtual void legacy_cond_layout(bool) {}
   virtual void finish() {}
 };
 

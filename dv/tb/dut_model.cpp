@@ -41,7 +41,9 @@ class ModelDut : public Dut {
     out_.prdata = 0;
     out_.pslverr = false;
     if (out_.pready) {
-      eul::ApbResp r = in.pwrite ? model_.apb_write(in.paddr, in.pwdata, in.pstrb) : model_.apb_read(in.paddr);
+      // CTRL actions and rate counter reads keep the timing of an access that completes at the next edge
+      eul::ApbResp r = in.pwrite ? model_.apb_write(in.paddr, in.pwdata, in.pstrb, model_.cycle() + 1)
+                                 : model_.apb_read(in.paddr, model_.cycle());
       out_.prdata = (r.err || in.pwrite) ? 0 : r.rdata;
       out_.pslverr = r.err;
     }
@@ -66,6 +68,7 @@ class ModelDut : public Dut {
 
   const DutOut& out() const override { return out_; }
   const char* kind() const override { return "model"; }
+  void legacy_cond_layout(bool on) override { model_.legacy_cond_layout = on; }
 
  private:
   eul::Model model_;

@@ -15,6 +15,7 @@ Env::Env(const Options& options, std::unique_ptr<Dut> dut)
     : opt(options), gen(options.seed * 0x9E3779B97F4A7C15ull + 1), dut_(std::move(dut)) {
   skew.fill(0);
   model.on_crossing = [this](const eul::CrossingResult& x) { model_crossing(x); };
+  use_wide_conditions(!kLegacyCondLayout);
   // start in reset with the strobe grid already running
   t0_ = 3 + gen.uniform(0, 9);
 }
@@ -84,6 +85,7 @@ void Env::flush_in_flight() {
   beat_ = 0;
   hold_valid_ = false;
   have_event_number_ = false;
+  number_restart_.clear();
   marker_pend_ = resync_pend_ = false;
   guard_ = true;
   guard_until_ = 0;
@@ -493,7 +495,14 @@ void Env::check_beat(uint64_t e, bool tready) {
          partial_[0] & 0xFFF);
   expect(partial_[2] == a.algo, a.index, "record algorithm bits against its accept", a.algo, partial_[2]);
   uint32_t number = static_cast<uint32_t>(partial_[0] >> 32);
-  if (have_event_number_)
+  bool restart = false;
+  while (!number_restart_.empty() && a.cycle >= number_restart_.front()) {
+    number_restart_.pop_front();
+    restart = true;
+  }
+  if (restart)
+    expect(number == 0, a.index, "record event number after CNT_CLEAR", 0, number);
+  else if (have_event_number_)
     expect(number == event_number_ + 1, a.index, "record event number in order", event_number_ + 1, number);
   have_event_number_ = true;
   event_number_ = number;
@@ -510,7 +519,8 @@ void Env::check_apb(uint64_t e, const DutIn& in) {
   apb_.done = true;
 
   swap_was_pending_ = model.swap_pending();
-  eul::ApbResp r = in.pwrite ? model.apb_write(apb_.addr, apb_.data, apb_.strb) : model.apb_read(apb_.addr);
+  eul::ApbResp r = in.pwrite ? model.apb_write(apb_.addr, apb_.data, apb_.strb)
+                             : model.apb_read(apb_.addr, apb_.result.setup);
   std::ostringstream field;
   field << (in.pwrite ? "apb write 0x" : "apb read 0x") << std::hex << apb_.addr;
   if (!r.err_open) expect(out_.pslverr == r.err, index_, field.str() + " pslverr_o", r.err, out_.pslverr);
@@ -532,11 +542,8 @@ void Env::check_apb(uint64_t e, const DutIn& in) {
 
 void Env::mirror_write(uint32_t addr, uint32_t data, uint8_t strb) {
   addr &= 0xFFFCu;
-  if (addr == EUL_REG_CTRL && (strb & 1u) && (data & EUL_CTRL_CNT_CLEAR)) {
-    // event numbers start again at 0; tests clear only with the readout idle
-    have_event_number_ = true;
-    event_number_ = ~0u;
-  }
+  // event numbers start again at 0 with the first L1A two cycles after the write
+  if (addr == EUL_REG_CTRL && (strb & 1u) && (data & EUL_CTRL_CNT_CLEAR)) number_restart_.push_back(now_ + 2);
   if (addr == EUL_REG_CTRL && (data & strb & 1u) && (data & EUL_CTRL_SWAP)) {
     if (!swap_req_ && !swap_was_pending_) {
       swap_req_ = true;
@@ -558,7 +565,7 @@ void Env::mirror_write(uint32_t addr, uint32_t data, uint8_t strb) {
   };
   table(EUL_TBL_CAL_MASK, EUL_TBL_CAL_MASK_WORDS, shadow.cal_mask.data());
   table(EUL_TBL_CAL_PU, EUL_TBL_CAL_PU_WORDS, shadow.cal_pu.data());
-  table(EUL_TBL_GDL_COND, EUL_TBL_GDL_COND_WORDS, shadow.gdl_cond.data());
+  table(EUL_TBL_GDL_COND, cond_table_words(), shadow.gdl_cond.data());
   table(EUL_TBL_GDL_ALGO, EUL_TBL_GDL_ALGO_WORDS, shadow.gdl_algo.data());
 }
 
@@ -587,9 +594,24 @@ ApbResult Env::write_ok(uint32_t addr, uint32_t data) {
   return r;
 }
 
-void Env::write_cond(int index, uint64_t word) {
-  write_ok(EUL_TBL_GDL_COND_WORD(EUL_GDL_COND_LO(index)), static_cast<uint32_t>(word));
-  write_ok(EUL_TBL_GDL_COND_WORD(EUL_GDL_COND_HI(index)), static_cast<uint32_t>(word >> 32));
+void Env::use_wide_conditions(bool wide) {
+  legacy_cond_ = !wide;
+  model.legacy_cond_layout = legacy_cond_;
+  dut_->legacy_cond_layout(legacy_cond_);
+}
+
+uint32_t Env::cond_addr(int index, int word) const {
+  unsigned stride = legacy_cond_ ? 2u : 8u;
+  return EUL_TBL_GDL_COND + 4u * (stride * static_cast<unsigned>(index) + static_cast<unsigned>(word));
+}
+
+void Env::write_cond(int index, uint64_t word) { write_cond(index, eul::calc::cond_word(word)); }
+
+void Env::write_cond(int index, const eul::calc::CondWord& word) {
+  int words = legacy_cond_ ? 2 : eul::kCondWords;
+  for (int j = 2; j < eul::kCondWords; ++j)
+    if (legacy_cond_ && word[j]) throw Failure("a 192-bit condition needs the wide condition layout");
+  for (int j = 0; j < words; ++j) write_ok(cond_addr(index, j), word[j]);
 }
 
 void Env::write_algo(int algo, const std::array<int, 4>& cond, int veto, uint32_t truth, uint32_t prescale) {

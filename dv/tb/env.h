@@ -23,6 +23,11 @@ constexpr int kRecordBeats = 24;
 constexpr int kWatchdogCycles = 400;
 constexpr int kTableBound = 32;
 
+// The RTL of this tree still takes conditions in the two-word layout (w = 2i + j, bits [63:0]). Tests that
+// need no pair condition use it until the 192-bit table (w = 8i + j) is built, so this is the one line to
+// change then. Pair tests always use the 192-bit layout.
+constexpr bool kLegacyCondLayout = true;
+
 struct Options {
   std::string test;
   uint64_t seed = 1;
@@ -110,7 +115,14 @@ class Env {
   ApbResult read(uint32_t addr);
   ApbResult access(bool write, uint32_t addr, uint32_t data, uint8_t strb);
   ApbResult write_ok(uint32_t addr, uint32_t data);   // fails the test on PSLVERR
+
+  // condition table layout, here and in the model; set before the first condition write
+  void use_wide_conditions(bool wide);
+  bool wide_conditions() const { return !legacy_cond_; }
+  uint32_t cond_addr(int index, int word) const;
+  uint32_t cond_table_words() const { return legacy_cond_ ? 256u : 1024u; }
   void write_cond(int index, uint64_t word);
+  void write_cond(int index, const eul::calc::CondWord& word);
   void write_algo(int algo, const std::array<int, 4>& cond, int veto, uint32_t truth, uint32_t prescale);
   void write_mask(uint64_t mask);
   void menu_accept_all();
@@ -231,6 +243,8 @@ class Env {
   int held_ = 0, held_prev_ = 0;
   bool have_event_number_ = false;
   uint32_t event_number_ = 0;
+  std::deque<uint64_t> number_restart_;   // first L1A cycle counted after each CNT_CLEAR
+  bool legacy_cond_ = kLegacyCondLayout;
   bool busy_prev_ = false;
 };
 

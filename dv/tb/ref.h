@@ -13,7 +13,7 @@ struct BankCfg {
   uint32_t regs[0x200 / 4];
   std::array<uint32_t, 80> cal_mask{};
   std::array<uint32_t, 320> cal_pu{};
-  std::array<uint32_t, 256> gdl_cond{};
+  std::array<uint32_t, 1024> gdl_cond{};
   std::array<uint32_t, 256> gdl_algo{};
 
   BankCfg();

@@ -9,67 +9,11 @@
 
 #include "env.h"
 #include "eul_regs.h"
+#include "stim.h"
 
 namespace tb {
 
 namespace {
-
-// condition and truth-table words
-
-uint64_t cond_count(unsigned object, unsigned thr, unsigned eta_min, unsigned eta_max, unsigned select,
-                    unsigned min_count) {
-  return 1ull | (static_cast<uint64_t>(object & 3) << 3) | (static_cast<uint64_t>(thr & 0xFFFF) << 5) |
-         (static_cast<uint64_t>(eta_min & 0x7F) << 21) | (static_cast<uint64_t>(eta_max & 0x7F) << 28) |
-         (static_cast<uint64_t>(select & 0xFF) << 35) | (static_cast<uint64_t>(min_count & 0xF) << 43);
-}
-
-uint64_t cond_sum(unsigned bit) { return 2ull | (static_cast<uint64_t>(bit & 31) << 3); }
-
-template <typename F>
-uint32_t truth_table(F f) {
-  uint32_t t = 0;
-  for (unsigned i = 0; i < 32; ++i)
-    if (f(i & 1, (i >> 1) & 1, (i >> 2) & 1, (i >> 3) & 1, (i >> 4) & 1)) t |= 1u << i;
-  return t;
-}
-
-const uint32_t kFirstOnly = truth_table([](bool c0, bool, bool, bool, bool v) { return c0 && !v; });
-
-enum Object { egamma = 0, jet = 1, muon = 2 };
-
-void random_skews(Env& env, int lo, int hi) {
-  for (int l = 0; l < kLanes; ++l) env.skew[l] = static_cast<int>(env.gen.uniform(lo, hi));
-}
-
-// mixed traffic: pile-up, a few showers, jets, tracks and muons
-void traffic(Env& env, Event& ev, double occupancy = 0.05) {
-  Gen& g = env.gen;
-  g.pileup(ev, occupancy, 8);
-  std::vector<std::pair<int, int>> photons;
-  int showers = static_cast<int>(g.uniform(0, 3));
-  for (int i = 0; i < showers; ++i) {
-    int r = static_cast<int>(g.uniform(0, kRings - 1)), c = static_cast<int>(g.uniform(0, kColumns - 1));
-    bool electron = g.chance(0.5);
-    g.shower(ev, r, c, g.uniform(20, 200), electron);
-    if (!electron) photons.push_back({r, c});
-  }
-  for (int i = static_cast<int>(g.uniform(0, 2)); i > 0; --i)
-    g.jet(ev, static_cast<int>(g.uniform(0, 9)), static_cast<int>(g.uniform(0, 31)), g.uniform(20, 400));
-  g.stray_tracks(ev, static_cast<int>(g.uniform(0, 12)), photons, 4, 4);
-  g.random_muons(ev, static_cast<int>(g.uniform(0, 4)));
-}
-
-void standard_thresholds(Env& env) {
-  env.write_ok(EUL_SHADOW(EUL_BANK_EGC_SEED_THR), 12);
-  env.write_ok(EUL_SHADOW(EUL_BANK_JET_THR), 20);
-  for (unsigned t = 0; t < 4; ++t) env.write_ok(EUL_SHADOW(EUL_BANK_MUO_PT_THR(t)), 20 + 100 * t);
-  for (unsigned t = 0; t < 8; ++t) {
-    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_ET_THR(t)), 50u << t);
-    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_HT_THR(t)), 30u << t);
-    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MET2_THR(t)), 4u << (2 * t));
-    env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MHT2_THR(t)), 4u << (2 * t));
-  }
-}
 
 // a small menu: always (prescaled), e/gamma, two jets, muon, ET sum
 void small_menu(Env& env) {
@@ -975,7 +919,7 @@ void test_swap(Env& env) {
   env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
   ApbResult blocked = env.write(EUL_SHADOW(EUL_BANK_JET_THR), 99);
   env.expect(blocked.err, 0, "shadow write during a pending swap", 1, blocked.err);
-  ApbResult table = env.read(EUL_TBL_GDL_COND_WORD(0));
+  ApbResult table = env.read(env.cond_addr(0, 0));
   env.expect(table.err, 0, "table read during a pending swap", 1, table.err);
   expect_reg(env, EUL_REG_STATUS, EUL_STATUS_SWAP_PENDING, EUL_STATUS_SWAP_PENDING, "swap pending");
   // the marker at a chosen phase: the swap takes effect at its crossing
@@ -1001,7 +945,7 @@ void test_swap(Env& env) {
   };
   read_table(EUL_TBL_CAL_MASK, EUL_TBL_CAL_MASK_WORDS, image.cal_mask.data(), "CAL_MASK");
   read_table(EUL_TBL_CAL_PU, EUL_TBL_CAL_PU_WORDS, image.cal_pu.data(), "CAL_PU");
-  read_table(EUL_TBL_GDL_COND, EUL_TBL_GDL_COND_WORDS, image.gdl_cond.data(), "GDL_COND");
+  read_table(EUL_TBL_GDL_COND, env.cond_table_words(), image.gdl_cond.data(), "GDL_COND");
   read_table(EUL_TBL_GDL_ALGO, EUL_TBL_GDL_ALGO_WORDS, image.gdl_algo.data(), "GDL_ALGO");
   for (uint32_t off = 0; off < 0x200; off += 4) {
     ApbResult shadow = env.read(EUL_SHADOW(off));
@@ -1010,7 +954,7 @@ void test_swap(Env& env) {
     env.expect(shadow.rdata == active.rdata, 0, "shadow register " + std::to_string(off) + " against the active one",
                active.rdata, shadow.rdata);
   }
-  expect_reg(env, EUL_TBL_GDL_COND_WORD(EUL_GDL_COND_LO(1)), ~0u,
+  expect_reg(env, env.cond_addr(1, 0), ~0u,
              static_cast<uint32_t>(cond_count(egamma, 30, 0, 19, 0x7, 1)), "condition 1 in the shadow copy");
   env.run_crossings(100);
 
@@ -1056,8 +1000,9 @@ void test_reset(Env& env) {
     }
   }
   env.expect(bank_regs == 2 * 75, 0, "bank registers that answered", 2 * 75, bank_regs);
-  const uint32_t unmapped[] = {0x005C, 0x0060, 0x0230, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
-                               0x4140, 0x5200, 0x6400, 0x7400, 0x8000, 0xFFFC};
+  std::vector<uint32_t> unmapped = {0x005C, 0x0060, 0x0230, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
+                                    0x4140, 0x5200, 0x7400, 0x8200, 0xFFFC};
+  if (!env.wide_conditions()) unmapped.push_back(env.cond_addr(128, 0));
   for (uint32_t a : unmapped) {
     env.expect(env.read(a).err, 0, "PSLVERR reading unmapped " + std::to_string(a), 1, 0);
     env.expect(env.write(a, 0x1234).err, 0, "PSLVERR writing unmapped " + std::to_string(a), 1, 0);
@@ -1174,6 +1119,8 @@ void test_soak(Env& env) {
 
 }  // namespace
 
+void test_rates(Env& env);
+
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
       {"smoke", test_smoke},
@@ -1194,6 +1141,7 @@ const std::vector<TestCase>& tests() {
       {"swap", test_swap},
       {"reset", test_reset},
       {"soak", test_soak},
+      {"rates", test_rates},
   };
   return list;
 }
