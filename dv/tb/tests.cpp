@@ -1120,6 +1120,8 @@ void test_soak(Env& env) {
 }  // namespace
 
 void test_rates(Env& env);
+void test_pairs(Env& env);
+void test_pair_menus(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1142,6 +1144,8 @@ const std::vector<TestCase>& tests() {
       {"reset", test_reset},
       {"soak", test_soak},
       {"rates", test_rates},
+      {"pairs", test_pairs},
+      {"pair_menus", test_pair_menus},
   };
   return list;
 }
