@@ -26,7 +26,7 @@ constexpr int kTableBound = 32;
 // The RTL of this tree still takes conditions in the two-word layout (w = 2i + j, bits [63:0]). Tests that
 // need no pair condition use it until the 192-bit table (w = 8i + j) is built, so this is the one line to
 // change then. Pair tests always use the 192-bit layout.
-constexpr bool kLegacyCondLayout = true;
+constexpr bool kLegacyCondLayout = false;
 
 struct Options {
   std::string test;
