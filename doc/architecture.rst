@@ -274,9 +274,11 @@ The condition and algorithm tables keep both banks in one RAM each, the bank
 being the top address bit. Reserved bits are not stored. A condition takes
 184 bits, so a row of 16 conditions is 2,944 bits, exactly 64
 ``fakeregfile_32x46`` tiles. An algorithm takes 91 bits, so a row of eight
-is 728 bits in 16 tiles. Both tables use 80 tiles, against 92 for the
-earlier one RAM per bank with 64-bit condition words, and 160 for one RAM
-per bank with the wider words.
+is 728 bits in 16 tiles. Both tables use 80 tiles and half of the rows
+of each. One RAM per bank, with the same packing, would take 160 tiles at
+a quarter of their rows. Tiles cannot be fuller, because a tile returns one
+row per cycle and the active bank's eight rows take eight of the ten cycles
+of a crossing.
 
 The condition rows are read in phases 0 to 7 of the crossing's table read,
 and the algorithm rows two cycles later. An APB access waits for a cycle in

@@ -190,7 +190,9 @@ module eul_gdl
   assign cond_rd_en  = run_q && (phase_q < PhaseW'(TblRows));
   assign cond_rd_req = run_next && (phase_next < PhaseW'(TblRows));
 
-  // words 6 and 7 of a condition have no select, so they read 0 and keep the row on a write
+  // words 6 and 7 of a condition have no select, so they read 0 and keep the row on a write.
+  // The write data reaches 96 word slots unregistered, which is safe because eul_csr holds
+  // it from the request until the answer, at least three cycles before the row is written.
   always_comb begin
     cond_rdata = '0;
     for (int e = 0; e < NumEngines; e++) begin
