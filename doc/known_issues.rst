@@ -2,8 +2,10 @@ Known issues
 ============
 
 Each entry is a known failure, an unmet target or a feature not yet built,
-with its reason. No test of the regression list fails at present
-(``dv/tests/known_failing.txt`` is empty).
+with its reason. No test is listed as a known failure
+(``dv/tests/known_failing.txt`` is empty), but the top-level tests that
+configure conditions fail until the reference model follows the condition
+word of the specification (see Verification gaps).
 
 Features not yet built
 ----------------------
@@ -66,8 +68,9 @@ Verification gaps
   of two words per condition and evaluates pair conditions as false. Every
   top-level test that configures a condition other than condition 0 fails
   against the RTL until the model follows the condition table of the
-  interface specification. Pair conditions are checked only by the
-  ``eul_gdl`` testbench.
+  interface specification. The ``reset`` test also expects address 0x6400
+  to be unmapped, which the specification now gives to ``GDL_COND``. Pair
+  conditions are checked only by the ``eul_gdl`` testbench.
 
 * The e/gamma efficiency target is met with the menu of the
   ``eg_efficiency`` test (pile-up value 4 per tower once four towers of a
