@@ -123,7 +123,7 @@ module eul_tcs_rate
   logic upd_q;
   logic [RowIdxW-1:0] upd_row_q;
   logic [RowCounters-1:0] upd_inc_q;
-  logic upd_zero_q;
+  logic [RowCounters-1:0] upd_zero_q;
 
   assign upd_read = seen_q && phase_q >= FirstRowPhase && phase_q <= LastRowPhase;
   assign upd_row  = RowIdxW'(phase_q - FirstRowPhase);
@@ -133,13 +133,13 @@ module eul_tcs_rate
       upd_q      <= 1'b0;
       upd_row_q  <= '0;
       upd_inc_q  <= '0;
-      upd_zero_q <= 1'b0;
+      upd_zero_q <= '1;
     end else begin
       upd_q <= upd_read;
       if (upd_read) begin
         upd_row_q  <= upd_row;
         upd_inc_q  <= cur_inc_q[RowCounters*upd_row+:RowCounters];
-        upd_zero_q <= cur_zero_q;
+        upd_zero_q <= {RowCounters{cur_zero_q}};
       end
     end
   end
@@ -172,17 +172,19 @@ module eul_tcs_rate
   assign ram_raddr = upd_read ? upd_row : rd_row;
 
   // the sum goes straight from the read data into the write port, so a row is
-  // rewritten in the cycle after it is read and the next crossing finds it done
+  // rewritten in the cycle after it is read and the next crossing finds it done.
+  // The zero select is kept once per counter to limit its fanout, and its reset
+  // value also makes the zero rows of the clear after reset.
   always_comb begin
     for (int i = 0; i < RowCounters; i++) begin
-      row_sum[CountW*i+:CountW] = (upd_zero_q ? '0 : ram_rdata[CountW*i+:CountW]) +
+      row_sum[CountW*i+:CountW] = (upd_zero_q[i] ? '0 : ram_rdata[CountW*i+:CountW]) +
           CountW'(upd_inc_q[i]);
     end
   end
 
   assign ram_we    = !clear_done_q || upd_q;
   assign ram_waddr = clear_done_q ? upd_row_q : clear_row_q;
-  assign ram_wdata = clear_done_q ? row_sum : '0;
+  assign ram_wdata = row_sum;
 
   eul_ram_1r1w #(
       .Depth(RateRows),
@@ -238,6 +240,7 @@ module eul_tcs_rate
   // schedule
   `EUL_ASSERT(L1aEveryCrossing, l1a_q && seen_q |-> phase_q == '0)
   `EUL_ASSERT(NoCountWhileClearing, !clear_done_q |-> !decide_i && !upd_read && !upd_q)
+  `EUL_ASSERT(ClearWritesZero, !clear_done_q |-> &upd_zero_q && upd_inc_q == '0)
   `EUL_ASSERT(OneReader, !(upd_read && serve))
 
   // a row is never read in the cycle it is written, so neither reader needs a bypass
