@@ -84,9 +84,8 @@ module eul_tcs_rate
     end
   end
 
-  // clears since the latest l1a, and the same two cycles late for the read
-  // snapshot. A clear written just before a read acts from the cycle after the
-  // read's setup phase, as for the counter registers, so that read misses it.
+  // clears since the latest l1a, and the same as it stood in the cycle before
+  // the setup phase of a read arriving now
   logic pend_q;
   logic pend_late_q;
 
@@ -100,7 +99,8 @@ module eul_tcs_rate
     end
   end
 
-  // crossing being counted, pre and pass interleaved as in the address map
+  // crossing being counted, pre and pass interleaved as in the address map, and
+  // whether it is the first crossing counted after a clear
   logic [NumWords-1:0] cur_inc_q;
   logic cur_zero_q;
 
