@@ -379,7 +379,8 @@ void Model::step(const Pins& p) {
       swap_saved_ = banks_[active_bank_ ^ 1];
       banks_[active_bank_ ^ 1] = banks_[active_bank_];
     }
-    if (cycle_ == swap_window_.second) swap_pending_ = false;
+    // pending stays set through the last cycle of the window, in which either response is allowed
+    if (cycle_ == swap_window_.second + 1) swap_pending_ = false;
     if (cycle_ > swap_window_.second + 1) {
       swap_flipped_ = false;
       swap_window_ = {0, 0};
@@ -855,6 +856,13 @@ void Model::decide(CrossingResult& x, const Pins& p) {
   if (on_crossing) on_crossing(x);
 }
 
+void Model::swap_clear_now() {
+  if (!swap_flipped_ || !swap_pending_ || cycle_ < swap_window_.first || cycle_ > swap_window_.second) return;
+  swap_pending_ = false;
+  swap_window_.second = cycle_;
+  post(cycle_, cycle_, [](Visible& v) { v.swap_pending = false; });
+}
+
 void Model::record_done() {
   if (done_ >= accepted_) return;
   ++done_;
@@ -923,15 +931,23 @@ ApbResp Model::apb_read(uint32_t addr, uint64_t setup) {
   ApbResp r;
   uint32_t a = addr & 0xFFFC;
   if (setup == kNever) setup = cycle_ - 1;
-  bool pend_open = swap_flipped_ && cycle_ >= swap_window_.first && cycle_ <= swap_window_.second;
+  uint64_t now = read_next_cycle ? cycle_ + 1 : cycle_;
+  bool pend_open = swap_flipped_ && now >= swap_window_.first && now <= swap_window_.second;
+  bool pending = swap_pending_ && !(swap_flipped_ && now > swap_window_.second);
 
   if (a < 0x1000) {
     uint32_t ve = 0, vl = 0;
-    if (!global_read(a, early_, ve)) {
+    Visible early = early_, late = late_;
+    if (read_next_cycle)
+      for (auto& e : events_) {
+        if (!e.done_early && e.early <= cycle_ + 1) e.fn(early);
+        if (!e.done_late && e.late <= cycle_) e.fn(late);
+      }
+    if (!global_read(a, early, ve)) {
       r.err = true;
       return r;
     }
-    global_read(a, late_, vl);
+    global_read(a, late, vl);
     r.rdata = vl;
     if (a == 0x18 || a == 0x1C || a == 0x14 || a == 0x10) {
       r.mask = prefix_mask(ve, vl);
@@ -976,7 +992,7 @@ ApbResp Model::apb_read(uint32_t addr, uint64_t setup) {
     r.err = true;
     return r;
   }
-  if (swap_pending_) {
+  if (pending) {
     r.err = true;
     r.err_open = pend_open;
     return r;
@@ -993,6 +1009,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t d
   uint32_t bm = byte_mask(strb);
   uint64_t c = done == kNever ? cycle_ : done;
   bool pend_open = swap_flipped_ && c >= swap_window_.first && c <= swap_window_.second;
+  bool pending = swap_pending_ && !(swap_flipped_ && c > swap_window_.second);
 
   if (a < 0x1000) {
     uint32_t dummy;
@@ -1002,7 +1019,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t d
     }
     uint32_t w = wdata & bm;
     if (a == 0x04) {
-      if ((w & 1) && !swap_pending_) {
+      if ((w & 1) && !pending) {
         swap_pending_ = true;
         swap_req_ = true;
         swap_req_cycle_ = c;
@@ -1039,7 +1056,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t d
       r.err = true;
       return r;
     }
-    if (swap_pending_) {
+    if (pending) {
       r.err = true;
       r.err_open = pend_open;
       return r;
@@ -1062,7 +1079,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t d
     r.err = true;
     return r;
   }
-  if (swap_pending_) {
+  if (pending) {
     r.err = true;
     r.err_open = pend_open;
     return r;

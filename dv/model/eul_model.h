@@ -407,6 +407,8 @@ class Model {
   uint64_t next_start() const { return next_start_; }
   // earliest and latest cycle of the swap pending clear, both 0 when no swap is in its window
   std::pair<uint64_t, uint64_t> swap_clear_window() const { return swap_window_; }
+  // the design showed the swap pending clear inside its window: end the window in this cycle
+  void swap_clear_now();
   // last cycle in which the table clear after reset may still run
   uint64_t clear_done_latest() const { return clear_latest_; }
   Visible visible_early() const { return early_; }
@@ -422,6 +424,11 @@ class Model {
   // Condition table in the two-word layout (w = 2i + j, 256 words, bits [63:0]) that came before the
   // 192-bit conditions. Off, the table follows the specification (w = 8i + j, 1024 words).
   bool legacy_cond_layout = false;
+
+  // Reads return the registers of the next cycle, and the swap pending state of the next cycle decides
+  // the error of an access. A model that stands in for the design answers an access at its setup edge
+  // and uses this to give what the design gives one cycle later.
+  bool read_next_cycle = false;
 
  private:
   struct Event {

@@ -69,6 +69,7 @@ class ModelDut : public Dut {
   const DutOut& out() const override { return out_; }
   const char* kind() const override { return "model"; }
   void legacy_cond_layout(bool on) override { model_.legacy_cond_layout = on; }
+  ModelDut() { model_.read_next_cycle = true; }
 
  private:
   eul::Model model_;

@@ -14,6 +14,8 @@ namespace tb {
 Env::Env(const Options& options, std::unique_ptr<Dut> dut)
     : opt(options), gen(options.seed * 0x9E3779B97F4A7C15ull + 1), dut_(std::move(dut)) {
   skew.fill(0);
+  link_.reset();
+  lane_en_.fill(true);
   model.on_crossing = [this](const eul::CrossingResult& x) { model_crossing(x); };
   use_wide_conditions(!kLegacyCondLayout);
   // start in reset with the strobe grid already running
@@ -65,6 +67,10 @@ void Env::set_reset(bool low) {
     released_ = false;
     started_ = false;
     flush_in_flight();
+    link_.reset();
+    lane_en_.fill(true);
+    ready_before_ = false;
+    te_low_prev_ = te_high_prev_ = resync_prev_ = false;
     // the senders go quiet with the block, so no frame of a crossing from
     // before the reset arrives after the first marker
     if (!continuous)
@@ -168,6 +174,20 @@ void Env::crossing_start(uint64_t e) {
   x.guarded = guard_;
   if (guard_ && x.marker && x.n >= guard_until_) guard_ = false;
 
+  // trigger-enable from the harness's lane state; the clear after reset ends within the table bound
+  bool clear_done = e >= 1 && e - 1 >= release_ + 2 + kTableBound;
+  auto rule = [&](bool prev, bool cleared) {
+    if (x.resync) return false;
+    if (prev) return true;
+    return !resync_prev_ && ready_before_ && cleared;
+  };
+  x.trig_en_low = rule(te_low_prev_, clear_done);
+  x.trig_en_high = rule(te_high_prev_, true);
+  te_low_prev_ = x.trig_en_low;
+  te_high_prev_ = x.trig_en_high;
+  resync_prev_ = x.resync;
+  link_.crossing(LinkWatch::Start{e, x.index, x.xnum, x.marker, x.resync});
+
   in_flight_.push_back(x);
   xings.push_back(x);
   while (xings.size() > 64) xings.pop_front();
@@ -246,6 +266,8 @@ void Env::step() {
     bool prev_sampled = e >= release_ + 3;
     if (orbit_level(e) && !(prev_sampled && orbit_level(e - 1))) marker_pend_ = true;
     if (resync_level(e) && !(prev_sampled && resync_level(e - 1))) resync_pend_ = true;
+    ready_before_ = link_.ready_now();
+    link_.begin_edge(e);
   }
   if (e >= t0_ && (e - t0_) % 10 == 0) grid_edge(e);
 
@@ -272,6 +294,15 @@ void Env::step() {
     in.paddr = static_cast<uint16_t>(apb_.addr);
     in.pwdata = apb_.write ? apb_.data : 0;
     in.pstrb = apb_.write ? apb_.strb : 0;
+  }
+
+  if (active) {
+    link_.lanes(e, in.lane_word, in.lane_valid);
+    for (auto& x : xings)
+      if (x.t + 14 == e && !x.parts_known) {
+        x.parts = link_.taking_part(e, x.index);
+        x.parts_known = true;
+      }
   }
 
   eul::Pins p;
@@ -519,11 +550,33 @@ void Env::check_apb(uint64_t e, const DutIn& in) {
   apb_.done = true;
 
   swap_was_pending_ = model.swap_pending();
+  if (model.swap_clear_window().first == 0) swap_seen_clear_ = false;
   eul::ApbResp r = in.pwrite ? model.apb_write(apb_.addr, apb_.data, apb_.strb)
                              : model.apb_read(apb_.addr, apb_.result.setup);
   std::ostringstream field;
   field << (in.pwrite ? "apb write 0x" : "apb read 0x") << std::hex << apb_.addr;
-  if (!r.err_open) expect(out_.pslverr == r.err, index_, field.str() + " pslverr_o", r.err, out_.pslverr);
+  // Inside the window in which the swap copy may end, either response is allowed until the design
+  // shows the copy done. From then on the model ends its window too, so the access is repeated on it.
+  if (r.err_open) {
+    if (out_.pslverr) {
+      expect(!swap_seen_clear_, index_, field.str() + " pslverr_o after the swap copy was seen done", 0, 1);
+    } else if (r.err) {
+      swap_seen_clear_ = true;
+      model.swap_clear_now();
+      r = in.pwrite ? model.apb_write(apb_.addr, apb_.data, apb_.strb)
+                    : model.apb_read(apb_.addr, apb_.result.setup);
+    }
+  }
+  if (!in.pwrite && (apb_.addr & 0xFFFCu) == EUL_REG_STATUS && !out_.pslverr && !(r.mask & EUL_STATUS_SWAP_PENDING)) {
+    if (!(out_.prdata & EUL_STATUS_SWAP_PENDING)) {
+      swap_seen_clear_ = true;
+      model.swap_clear_now();
+    } else {
+      expect(!swap_seen_clear_, index_, "STATUS swap pending after the copy was seen done", 0, 1);
+    }
+  }
+  if (!r.err_open)
+    expect(out_.pslverr == r.err, index_, field.str() + " pslverr_o", r.err, out_.pslverr);
   if (out_.pslverr) expect(out_.prdata == 0, index_, field.str() + " prdata_o with pslverr_o", 0, out_.prdata);
   if (!in.pwrite && !out_.pslverr && !r.err)
     expect((out_.prdata & r.mask) == (r.rdata & r.mask), index_, field.str() + " prdata_o", r.rdata & r.mask,
@@ -542,6 +595,19 @@ void Env::check_apb(uint64_t e, const DutIn& in) {
 
 void Env::mirror_write(uint32_t addr, uint32_t data, uint8_t strb) {
   addr &= 0xFFFCu;
+  if (addr >= EUL_REG_LANE_EN(0) && addr <= EUL_REG_LANE_EN(2)) {
+    int base = 32 * static_cast<int>((addr - EUL_REG_LANE_EN(0)) / 4);
+    for (int b = 0; b < 32 && base + b < kLanes; ++b)
+      if ((strb >> (b / 8)) & 1u) lane_en_[base + b] = (data >> b) & 1u;
+    link_.lane_enable(now_, lane_en_);
+    return;
+  }
+  if (addr >= EUL_REG_LANE_ERR(0) && addr <= EUL_REG_LANE_ERR(2)) {
+    int base = 32 * static_cast<int>((addr - EUL_REG_LANE_ERR(0)) / 4);
+    for (int b = 0; b < 32 && base + b < kLanes; ++b)
+      if (((strb >> (b / 8)) & 1u) && ((data >> b) & 1u)) link_.error_clear(now_, base + b);
+    return;
+  }
   // event numbers start again at 0 with the first L1A two cycles after the write
   if (addr == EUL_REG_CTRL && (strb & 1u) && (data & EUL_CTRL_CNT_CLEAR)) number_restart_.push_back(now_ + 2);
   if (addr == EUL_REG_CTRL && (data & strb & 1u) && (data & EUL_CTRL_SWAP)) {
@@ -687,12 +753,29 @@ void Env::model_crossing(const eul::CrossingResult& x) {
   expect(hx->xnum == tag.xnum, hx->index, "crossing number (harness against model)", hx->xnum, tag.xnum);
   expect(hx->bank == tag.bank, hx->index, "bank (harness against model)", hx->bank, tag.bank);
   if (hx->guarded) expect(!tag.trig_en, hx->index, "model trigger-enable inside the guard", 0, 1);
+  if (hx->trig_en_low == hx->trig_en_high) {
+    ++trig_en_checked;
+    const Xing* before = xing_by_index(tag.index - 1);
+    if (hx->trig_en_low && tag.index > 0 && before && !before->trig_en_low) ++trig_en_rises;
+    expect(tag.trig_en == hx->trig_en_low, hx->index, "trigger-enable (harness lane state)", hx->trig_en_low,
+           tag.trig_en);
+  }
+  if (!hx->parts_known) {
+    error(hx->index, "lanes taking part unknown to the harness", 1, 0);
+    return;
+  }
+  for (int l = 0; l < kLanes; ++l)
+    if (hx->parts[l] != x.taking_part[l]) {
+      error(hx->index, "lane " + std::to_string(l) + " taking part (harness lane state)", hx->parts[l],
+            x.taking_part[l]);
+      break;
+    }
 
   const Event* ev = event(n);
   if (local_max_check && ev) {
     ++local_max_checked;
     std::array<bool, kCalLanes> on{};
-    for (int c = 0; c < kCalLanes; ++c) on[c] = x.taking_part[c];
+    for (int c = 0; c < kCalLanes; ++c) on[c] = hx->parts[c];
     for (int r = 0; r < kRings; ++r)
       for (int c = 0; c < kColumns; ++c) {
         int em = on[c] ? ev->em[r][c] : 0, had = on[c] ? ev->had[r][c] : 0;

@@ -14,6 +14,7 @@
 #include "eul_model.h"
 #include "gen.h"
 #include "lanes.h"
+#include "link.h"
 #include "ref.h"
 
 namespace tb {
@@ -51,6 +52,10 @@ struct Xing {
   uint64_t index = 0;   // crossings since reset
   uint16_t xnum = 0;
   bool marker = false, resync = false, guarded = false;
+  // trigger-enable by the harness's own rule, assuming the clear after reset still runs (low) or is done (high)
+  bool trig_en_low = false, trig_en_high = false;
+  bool parts_known = false;
+  std::array<bool, kLanes> parts{};   // lanes taking part, from the harness's lane state
   int bank = 0;
   std::shared_ptr<const BankCfg> cfg;
 };
@@ -155,6 +160,7 @@ class Env {
   std::function<void(const eul::CrossingResult&, const Event*)> on_crossing;
   bool local_max_check = true;
   uint64_t local_max_checked = 0, local_max_skipped = 0;
+  uint64_t trig_en_checked = 0, trig_en_rises = 0;
   void error(uint64_t crossing, const std::string& field, uint64_t expected, uint64_t got);
   void expect(bool ok, uint64_t crossing, const std::string& field, uint64_t expected, uint64_t got) {
     if (!ok) error(crossing, field, expected, got);
@@ -245,6 +251,13 @@ class Env {
   uint32_t event_number_ = 0;
   std::deque<uint64_t> number_restart_;   // first L1A cycle counted after each CNT_CLEAR
   bool legacy_cond_ = kLegacyCondLayout;
+
+  // harness lane state
+  LinkWatch link_;
+  std::array<bool, kLanes> lane_en_{};
+  bool ready_before_ = false;
+  bool swap_seen_clear_ = false;   // the design has shown the pending swap done inside the copy window
+  bool te_low_prev_ = false, te_high_prev_ = false, resync_prev_ = false;
   bool busy_prev_ = false;
 };
 

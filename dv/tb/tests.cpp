@@ -1122,6 +1122,7 @@ void test_soak(Env& env) {
 void test_rates(Env& env);
 void test_pairs(Env& env);
 void test_pair_menus(Env& env);
+void test_swap_window(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1146,6 +1147,7 @@ const std::vector<TestCase>& tests() {
       {"rates", test_rates},
       {"pairs", test_pairs},
       {"pair_menus", test_pair_menus},
+      {"swap_window", test_swap_window},
   };
   return list;
 }
