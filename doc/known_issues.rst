@@ -63,15 +63,31 @@ Verification gaps
   ring are occupied, hadronic fraction 16/64, isolation 32/64, counted
   occupancy 9 to 13%). Lighter pile-up settings gave 75 to 85% on the model,
   so the figure depends on the menu.
-* The cycle at which trigger-enable rises is taken from the model, and the
-  harness checks independently only that no accept is made inside the guard.
-* The brute-force local-maximum checks take the set of lanes that took part
-  from the model.
-* Error-counter saturation at 65535, ``PS_CLEAR`` and ``CNT_CLEAR`` with
-  decisions in flight, and a stream transfer in the first cycle after reset
-  (no record can exist then) are not exercised.
-* ``pslverr_o`` is not compared where the model marks the response as open
-  (accesses inside the window of a swap's copy).
+* The tests that need no pair condition still write conditions in the
+  two-word layout of the RTL of this tree (``kLegacyCondLayout`` in
+  ``dv/tb/env.h``). Only ``pairs`` and ``pair_menus`` write 192-bit
+  conditions at ``w = 8i + j`` until that constant is changed.
+* The lane error counter saturating at 65535 is not exercised at the top
+  level. A lane takes at most one frame error per crossing, so it would need
+  65,535 crossings (about 655,000 cycles, several minutes of simulation) in
+  one run. The rate counters wrapping modulo 2^32 is not reached either.
+* A stream transfer in the first cycle after reset is not exercised, because
+  no record can exist then.
+* The specification gives no cycle for the end of the table and rate counter
+  clear after reset. The harness accepts either trigger-enable value for a
+  crossing that starts no more than 32 cycles after the first active cycle,
+  and checks every later one.
+* The specification bounds the end of a swap copy but does not fix its
+  cycle. From the decision of the last crossing with the old bank
+  (``t_M + 86``, M being the marker crossing) up to the bound
+  ``t_M + 146``, a shadow write or a
+  table access may end with or without ``pslverr_o``. Once the design has
+  answered one of them without an error, or shown swap pending low in
+  ``STATUS``, every later access of the window is compared exactly.
+* Where the specification leaves the lane hunt open (the cycle in which a
+  failed candidate marks its phase, a candidate that would lock in the drop
+  cycle), the harness lane state makes the same choices as the model, which
+  are listed in ``dv/model/README.md``.
 
 Sign-off runs not yet in place
 ------------------------------

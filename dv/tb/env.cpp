@@ -725,6 +725,7 @@ void Env::finish() {
   expect(accepts_.empty(), index_, "accepts without a record at the end", 0, accepts_.size());
   expect(model.records.empty(), index_, "expected records never sent", 0, model.records.size());
   expect(!decisions.empty(), index_, "decisions seen", 1, 0);
+  expect(trig_en_checked > 0, index_, "crossings whose trigger-enable the harness decided", 1, 0);
   if (!decisions.empty()) {
     expect(min_latency_seen == kLatency, index_, "smallest latency", kLatency, min_latency_seen);
     expect(max_latency_seen == kLatency, index_, "largest latency", kLatency, max_latency_seen);

@@ -25,7 +25,9 @@ and records, answers APB accesses, and keeps the intermediate results of the las
 | `sort_desc(key, valid, n)` | stable descending sort of the valid entries, as indices |
 | `sort_egc`, `sort_jets`, `sort_muons` | the three sorted lists |
 | `track_category(s)` | track match categories of the sorted e/gamma list |
-| `condition(s)`, `algorithm`, `prescale` | the decision logic |
+| `condition(s)`, `algorithm`, `prescale` | the decision logic, on 192-bit condition words (`CondWord`) |
+| `pair_cosh`, `pair_cos` | the CH and CS tables, computed from their formulas with halves rounded away from zero |
+| `pair_m2`, `pair_object`, `pair_deta`, `pair_dphi` | pair mass squared with saturation, common positions and separations |
 | `crc16`, `frame_crc`, `frame_side`, `make_frame` | frame CRC, side bits and a well-formed frame |
 
 ## Cycle model
@@ -36,6 +38,15 @@ t_n + 23, its stages are evaluated after the last word, and its decision is made
 `daq_busy` and the records held are sampled. The decision is appended to `decisions` with
 `cycle = t_n + 96`, and a record is appended to `records` for an accept. The records held for the busy
 veto are counted from the model's own accepts and the calls of `record_done()`.
+
+The prescale step and the rate counters run in the decision cycle t_n + 95. `RATE_PRE[a]` and
+`RATE_POST[a]` count before the mask and the vetoes, and every decision is logged with its L1A cycle, so
+`rate(word, setup)` and a read at `0x8000` give the count over the L1As issued before the read's setup
+cycle. `apb_read(addr, setup)` takes that setup cycle and `apb_write(addr, data, strb, done)` the cycle in
+which a write completes. For a CTRL write completing in cycle c, `EVENT_CNT`, `DEAD_CNT` and the rate
+counters restart with the decision of cycle c + 1 (L1A in c + 2), the lane error counts are cleared in
+cycle c + 2 before that cycle's frame checks, and `PS_CLEAR` zeroes the accumulators in cycle c + 13
+ahead of the decision whose L1A is issued in c + 14.
 
 `crossing(index)` returns the stored results of a crossing: tag, lanes taking part, lane errors, payloads,
 towers, occupancies, candidates, super-towers, jets, sums, muons, tracks, sorted lists, categories,
@@ -54,6 +65,7 @@ differing bit is open. The windows below are the ones the model uses where the s
 | --- | --- | --- |
 | `XING`, `ORBIT`, `STATUS` trigger-enable | t_n | t_n + 2 |
 | `EVENT_CNT`, `DEAD_CNT` | t_n + 95 | t_n + 97 |
+| `EVENT_CNT`, `DEAD_CNT` cleared by a CTRL write completing in c | c + 1 | c + 2 |
 | sticky error, mask and error count of a frame error | last word of the frame | 4 cycles later |
 | `STATUS` tables clearing low | first active cycle | 31 cycles later |
 | `STATUS` swap pending low | t_M + 86 | t_M + 146 |
@@ -63,6 +75,9 @@ differing bit is open. The windows below are the ones the model uses where the s
 window read is open in the bits that differ between the two banks in the flip cycle t_M and the cycle
 after it, and a shadow read is open in the bits that the copy changes while the copy may be running.
 `ApbResp.err_open` is set for shadow writes and table accesses while the swap pending clear may happen.
+The model keeps the swap pending through the last cycle of that window and answers such an access with
+an error. When the design shows the copy done earlier, `swap_clear_now()` ends the window in the current
+cycle, and the access can be repeated on the model.
 `Decision.trig_en_open` is set when trigger-enable depended on the table clear after reset, whose end is
 only bounded.
 
@@ -85,16 +100,33 @@ only bounded.
 * An `EVENTS` clear in the cycle in which the same flag is set leaves the flag clear.
 * A SWAP write while the swap is pending is ignored, also inside the window in which the pending clear
   may already have happened, and a shadow write in that window is rejected (with `err_open` set).
-* The table clear after reset is taken to end 31 cycles after the first active cycle.
+* The table and rate counter clear after reset is taken to end 31 cycles after the first active cycle,
+  so a read in the first cycle after reset is answered within the 32-cycle bound of a table access.
+* Rate counter reads never end in an error during a pending swap, writes to the rate counters always do,
+  and addresses from `0x8200` up are unmapped.
+* Condition words 6 and 7 read as 0 and take writes without an error, and the reserved condition bits
+  `[55:52]`, `[95:94]` and `[127:126]` read as 0.
 * A candidate of the previous crossing is compared with C's number minus 1, as written. Setting
   `Model::lock_uses_previous_tag` compares it with the number of crossing C-1 instead.
+
+## Settings
+
+| Member | Effect |
+| --- | --- |
+| `lock_uses_previous_tag` | see above |
+| `legacy_cond_layout` | condition table of 256 words at w = 2i + j holding bits `[63:0]`, the layout that came before the 192-bit conditions; off by default |
+| `read_next_cycle` | register values and the swap pending state of the next cycle decide an access; for a model standing in for the design, which answers at the setup edge |
 
 ## Self-tests
 
 `make -f dv/model/model.mk test-model` builds the library and `test_model` in `build/model/` and runs the
 self-tests. Each case prints `TEST <name> PASS` or `TEST <name> FAIL <reason>`, and the run exits non-zero
 on a failure. The expected values are worked by hand from the specification or come from an independent
-computation (the CRC reference and the cosine tables).
+computation (the CRC reference and the cosine tables). `pair_m2_against_double` compares `pair_m2` with
+the double-precision mass over 200,000 random pairs and the extremes of ET and separation, within
+`E1 * E2 / 512 + 1`. `cnt_clear_boundary` and `ps_clear_boundary` issue the clear at all ten phases of
+the decision stream and check the first counted decision and the prescaler pattern against an
+independent prescaler.
 
 ## Mutants
 

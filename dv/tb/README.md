@@ -36,9 +36,12 @@ algorithm bit, the accept, the crossing number, a missing L1A, a record bit,
 an early `tlast`, a read data bit, or the harness's own copy of a tower
 code). It exists only to show that the checks can fail.
 
-The self-run checks the harness only. Its stand-in completes APB accesses at
-the setup edge, one cycle early, so time-varying fields of `STATUS` can
-differ there.
+The self-run checks the harness only. Its stand-in answers an APB access at
+the setup edge and completes it one cycle later. It gives the register values
+and the swap pending state of the completion cycle (`read_next_cycle` of the
+model), schedules CTRL actions from the completion cycle and reads rate
+counters as of the setup cycle, so its answers match those of a design with
+no wait state.
 
 ## Components
 
@@ -46,9 +49,12 @@ differ there.
 | --- | --- |
 | `lanes.cpp` | frame builder: start flag, crossing number, CRC-16-CCITT, fault injection |
 | `gen.cpp` | seeded generators of showers, jets, pile-up, tracks and muons |
+| `stim.cpp` | condition words (count, sum and pair), random menus, mixed traffic, standard thresholds |
+| `link.cpp` | harness lane lock, masks, link readiness and lanes taking part, from the driven words |
 | `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds and jets |
 | `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
-| `tests.cpp` | the named tests |
+| `tests.cpp` | the named tests and the test table |
+| `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp` | rate counters and clears, pair conditions, the swap copy window |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
 
@@ -73,19 +79,44 @@ checks on its own:
   generated grid is reported exactly once, and nothing else is;
 * ET equals the harness sum, and Ex and Ey are within `1 + ET/131072` of a
   double-precision sum;
-* register accesses complete with no wait state, and table accesses within
-  32 cycles of their setup phase;
+* register accesses complete with no wait state, and table and rate counter
+  accesses within 32 cycles of their setup phase;
+* trigger-enable of every crossing follows the rule of the specification
+  applied to the harness's own lane state (`link.cpp`), which tracks the hunt,
+  lock, frame checks, `LANE_EN` and `LANE_ERR` from the words the harness
+  drives; where the clear after reset may still run, both values are allowed;
+* the lanes taking part in every crossing, from the same lane state, match the
+  model's;
+* every record's event number follows the previous one, and restarts at 0 with
+  the first accept whose L1A is issued two cycles or more after a `CNT_CLEAR`
+  write;
 * a run that stops producing decisions is failed by a cycle watchdog.
 
 The brute-force checks take the set of calorimeter lanes that take part in a
-crossing from the model, because lane locking and masking are not repeated
-in the harness.
+crossing from the harness's own lane state.
 
 Read data is compared under the mask that the model returns with each
 access, which clears the bits whose value at that cycle the specification
 leaves open (for example `STATUS` swap pending near the end of a copy, and
-tables clearing after reset). When the model marks the error response itself
-as open, `pslverr_o` is not compared.
+tables clearing after reset).
+
+The specification bounds the end of a swap copy (swap pending clears within
+L + 50 cycles of the marker crossing's start) but does not fix its cycle. From
+the decision of the last crossing with the old bank (t_M + 86) up to t_M + 146,
+a shadow write or a table access may end with or without `pslverr_o`. The
+first access that ends without it, or a `STATUS` read with swap pending low in
+that window, marks the copy done: the model ends its window there and the
+access is repeated on it, and any later error or swap pending read in the same
+window is a mismatch. Outside the window `pslverr_o` is compared exactly.
+
+## Condition table layout
+
+`kLegacyCondLayout` in `env.h` selects the condition table layout of the tests
+that need no pair condition: the two-word layout (w = 2i + j, 256 words) that
+the RTL of this tree still takes, or the 192-bit layout of the specification
+(w = 8i + j, 1024 words). Every condition write goes through
+`Env::write_cond`, and `pairs` and `pair_menus` always use the 192-bit layout,
+so they fail against an RTL without pair conditions.
 
 ## Tests
 
@@ -109,6 +140,10 @@ as open, `pslverr_o` is not compared.
 | `swap` | two swaps with one field changed between them, marker at a random phase, errors while a swap is pending |
 | `reset` | register reset values, `PSLVERR` on unmapped and read-only addresses, reset in mid-traffic and activity in the first cycle after it |
 | `soak` | lane errors, markers at any phase, busy windows, stalls, swaps, resyncs and `LANE_EN` changes at random times |
+| `rates` | random menus with prescales 1, 2, fractional, large and 0, over 2,000 crossings with rate reads at random phases, then every counter; `RATE_POST` of unmasked algorithms also against the L1A stream; read-only and swap-pending accesses; `CNT_CLEAR` and `PS_CLEAR` completing at every phase of the decision stream, the prescaler pattern of an always-true algorithm checked from the first L1A in c + 14; reset in mid-traffic with a rate read in the first cycle after it |
+| `pairs` | e/gamma, muon and jet pairs placed at every window edge and one outside it for delta-eta, delta-phi and M2, pairs across the phi seam, a fifth object behind four leaders, equal-ET leaders; every pair condition against a harness evaluation |
+| `pair_menus` | random menus mixing pair, count and sum conditions with vetoes, truth tables and fractional prescales under random traffic, with pair windows changed through swaps |
+| `swap_window` | shadow writes, table accesses and `STATUS` reads every few cycles through the swap copy window |
 
 `lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
 clears the prescalers and counters while a resync holds the algorithms idle
@@ -122,3 +157,16 @@ more occupied towers, and cuts at a hadronic fraction of 16/64 and an
 isolation of 32/64. The pile-up codes (5 to 8) are above `CAL_OCC_THR`, so
 the 10% occupancy is the one the block counts, and the test fails unless the
 measured occupancy is 9% to 13%.
+
+The `pairs` harness evaluation takes the leading four of each list from its
+own towers and jets (`ref.cpp`) and the muons it placed, sorts them by the
+rule of the specification and applies the cuts and windows. Its CH and CS
+tables come from power series in long double, apart from the model's, and
+every M2 it forms is also checked against double precision within
+`E1 * E2 / 512 + 1`. The test places no tracks, so every e/gamma candidate is
+of category 0, and it keeps its muons off neighbouring lanes, so no
+duplicate is removed. It fails unless every condition was true and false in
+at least five crossings and every window edge and the value one outside it
+were placed (delta-eta and delta-phi of e/gamma pairs move in steps of four
+quarter units, so their one-outside values are reached through a second
+condition whose window sits one inside).
