@@ -77,7 +77,7 @@ void LinkWatch::lanes(uint64_t e, const std::array<uint64_t, kLanes>& word, cons
       continue;
     }
     if (s.hunting) {
-      if (e == s.cand + 9) evaluate(l, e);
+      if (e == s.cand + 9) evaluate(l);
       continue;
     }
     const Start* now = started_at(e);
@@ -90,7 +90,7 @@ void LinkWatch::lanes(uint64_t e, const std::array<uint64_t, kLanes>& word, cons
   }
 }
 
-void LinkWatch::evaluate(int l, uint64_t e) {
+void LinkWatch::evaluate(int l) {
   Lane& s = lane_[l];
   s.hunting = false;
   Frame f{};
@@ -119,7 +119,6 @@ void LinkWatch::evaluate(int l, uint64_t e) {
   }
   s.lock_pend = true;
   s.lock_at = s.cand + 11;
-  (void)e;
 }
 
 void LinkWatch::check(int l, uint64_t e) {

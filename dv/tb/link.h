@@ -19,7 +19,8 @@ class LinkWatch {
   };
 
   void reset();
-  // at each sampled edge, before the crossing started there is known
+
+  // every sampled edge: begin_edge, crossing when one starts there, then lanes
   bool ready_now() const { return ready_; }
   void begin_edge(uint64_t e);
   void crossing(const Start& s);
@@ -52,7 +53,7 @@ class LinkWatch {
   const Start* started_at(uint64_t t) const;
   const Start* started_exactly(uint64_t t) const;
   void drop();
-  void evaluate(int l, uint64_t e);
+  void evaluate(int l);
   void check(int l, uint64_t e);
 
   std::array<Lane, kLanes> lane_{};
