@@ -1123,6 +1123,7 @@ void test_rates(Env& env);
 void test_pairs(Env& env);
 void test_pair_menus(Env& env);
 void test_swap_window(Env& env);
+void test_trig_en_rise(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1148,6 +1149,7 @@ const std::vector<TestCase>& tests() {
       {"pairs", test_pairs},
       {"pair_menus", test_pair_menus},
       {"swap_window", test_swap_window},
+      {"trig_en_rise", test_trig_en_rise},
   };
   return list;
 }

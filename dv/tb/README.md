@@ -54,7 +54,7 @@ no wait state.
 | `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds and jets |
 | `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
 | `tests.cpp` | the named tests and the test table |
-| `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp` | rate counters and clears, pair conditions, the swap copy window |
+| `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window, the rise of trigger-enable |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
 
@@ -144,6 +144,7 @@ so they fail against an RTL without pair conditions.
 | `pairs` | e/gamma, muon and jet pairs placed at every window edge and one outside it for delta-eta, delta-phi and M2, pairs across the phi seam, a fifth object behind four leaders, equal-ET leaders; every pair condition against a harness evaluation |
 | `pair_menus` | random menus mixing pair, count and sum conditions with vetoes, truth tables and fractional prescales under random traffic, with pair windows changed through swaps |
 | `swap_window` | shadow writes, table accesses and `STATUS` reads every few cycles through the swap copy window |
+| `trig_en_rise` | start-up with every largest skew from 0 to 12, a lane switched off or not, then a resync and a marker; fails unless the harness decided at least two rises of trigger-enable per start-up |
 
 `lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
 clears the prescalers and counters while a resync holds the algorithms idle
