@@ -57,12 +57,15 @@ module eul_cal
   function automatic logic [LinW-1:0] decode(logic [CodeW-1:0] code);
     logic [1:0] seg;
     logic [5:0] mant;
+    logic [LinW-1:0] lin;
     seg  = code[7:6];
     mant = code[5:0];
     if (seg == 2'd0) begin
-      return LinW'(mant);
+      lin = LinW'(mant);
+    end else begin
+      lin = (LinW'({1'b1, mant}) << seg) - LinW'(64);
     end
-    return (LinW'({1'b1, mant}) << seg) - LinW'(64);
+    return lin;
   endfunction
 
   function automatic logic [TowerEtW-1:0] gain_et(logic [LinW-1:0] lin, logic [GainW-1:0] gain);
@@ -70,11 +73,14 @@ module eul_cal
     // bits below unity gain are dropped
     logic [ProdW-1:0] prod;
     // verilator lint_on UNUSEDSIGNAL
+    logic [TowerEtW-1:0] et;
     prod = ProdW'(lin) * ProdW'(gain);
     if (|prod[ProdW-1:GainShift+TowerEtW]) begin
-      return EtMax;
+      et = EtMax;
+    end else begin
+      et = prod[GainShift+:TowerEtW];
     end
-    return prod[GainShift+:TowerEtW];
+    return et;
   endfunction
 
   // tables
