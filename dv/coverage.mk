@@ -1,4 +1,4 @@
-# line and branch coverage of eul_top over the regression list, outside CI
+# line and branch coverage of eul_top over the regression list, and the cover points
 
 COVERAGE_DIR    := build/coverage
 COVERAGE_BIN    := $(COVERAGE_DIR)/Vtb
@@ -6,6 +6,7 @@ COVERAGE_LIB    := $(COVERAGE_DIR)/obj/Vdut__ALL.a
 COVERAGE_DATA   := $(COVERAGE_DIR)/dat
 COVERAGE_MERGED := $(COVERAGE_DIR)/merged.dat
 COVERAGE_INFO   := $(COVERAGE_DIR)/coverage.info
+COVERAGE_BINDS  := $(shell sed -n 's,^\(dv/cover/[^ ]*\.sv\)$$,\1,p' dv/cover/eul_cover.f 2>/dev/null)
 COVERAGE_TARGET := 90
 COVERAGE_JOBS   ?= 4
 
@@ -13,12 +14,14 @@ COVERAGE_JOBS   ?= 4
 
 coverage-harness: $(COVERAGE_BIN)
 
-$(COVERAGE_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/tb.mk dv/coverage.mk
+# the cover points are bound into the units from dv/cover, in this build only
+$(COVERAGE_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/cover/eul_cover.f $(COVERAGE_BINDS) \
+  dv/tb.mk dv/coverage.mk
 	@mkdir -p $(COVERAGE_DIR)
 	verilator --cc --build -j $(COVERAGE_JOBS) --no-timing --assert \
 	  --coverage-line --coverage-user \
 	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module eul_top --prefix Vdut -Mdir $(COVERAGE_DIR)/obj -f rtl/eul.f
+	  --top-module eul_top --prefix Vdut -Mdir $(COVERAGE_DIR)/obj -f rtl/eul.f -f dv/cover/eul_cover.f
 
 $(COVERAGE_BIN): $(COVERAGE_LIB) $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC)
 	g++ $(HARNESS_CFLAGS) -DVM_COVERAGE=1 -I$(COVERAGE_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
@@ -26,15 +29,18 @@ $(COVERAGE_BIN): $(COVERAGE_LIB) $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_H
 	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp \
 	  $(VERILATOR_ROOT_DIR)/include/verilated_cov.cpp $(COVERAGE_LIB) -lpthread
 
+# known failures run but are left out of the merge
 coverage: $(COVERAGE_BIN)
-	rm -rf $(COVERAGE_DATA) $(COVERAGE_DIR)/annotated
+	rm -rf $(COVERAGE_DATA) $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/logs
 	python3 dv/tb/regress.py --binary $(COVERAGE_BIN) --no-build --no-units --jobs $(COVERAGE_JOBS)
-	verilator_coverage --write $(COVERAGE_MERGED) $(COVERAGE_DATA)/*.dat
+	python3 dv/cover/coverage_report.py runs $(COVERAGE_DATA) dv/tests/cases/regression.txt \
+	  dv/tests/known_failing.txt > $(COVERAGE_DIR)/runs.txt
+	verilator_coverage --write $(COVERAGE_MERGED) $$(cat $(COVERAGE_DIR)/runs.txt)
 	verilator_coverage --write-info $(COVERAGE_INFO) $(COVERAGE_MERGED)
 	verilator_coverage --annotate $(COVERAGE_DIR)/annotated --annotate-min 1 $(COVERAGE_MERGED) \
 	  | tee $(COVERAGE_DIR)/summary.txt
-	python3 -c "$$COVERAGE_REPORT" $(COVERAGE_MERGED) $(COVERAGE_DIR)/summary.txt $(COVERAGE_DATA) \
-	  dv/tests/cases/regression.txt rtl/eul.f $(COVERAGE_TARGET) | tee $(COVERAGE_DIR)/report.txt
+	python3 dv/cover/coverage_report.py report $(COVERAGE_MERGED) $(COVERAGE_DIR)/summary.txt rtl/eul.f \
+	  $(COVERAGE_TARGET) | tee $(COVERAGE_DIR)/report.txt
 
 # points left out of the figure: file | source line | arm | instance | reason
 define COVERAGE_EXCLUDE
@@ -51,134 +57,43 @@ rtl/eul_ram_1r1w.sv | if (re_i) begin | else | u_lane.u_buf | the lane buffer ti
 endef
 export COVERAGE_EXCLUDE
 
-define COVERAGE_REPORT
-import os, re, sys
-
-merged, summary, data_dir, cases, filelist, target = sys.argv[1:7]
-target = float(target)
-
-def fail(message):
-    sys.exit("coverage: " + message)
-
-# one data file per test and seed
-expected = set()
-for line in open(cases):
-    words = line.split("#", 1)[0].split()
-    expected.update(words[0] + "." + seed + ".dat" for seed in words[1:])
-found = set(name for name in os.listdir(data_dir) if name.endswith(".dat"))
-if found != expected:
-    fail("data files do not match the regression list, missing %s, extra %s"
-         % (sorted(expected - found), sorted(found - expected)))
-
-# coverage points
-points = []
-for number, line in enumerate(open(merged, encoding="latin-1"), 1):
-    line = line.rstrip("\n")
-    if line.startswith("# SystemC::Coverage"):
-        continue
-    match = re.fullmatch(r"C '(.*)' (\d+)", line)
-    if not match:
-        fail("%s:%d: unparsed line" % (merged, number))
-    fields = dict(item.split("\x02", 1) for item in match.group(1).split("\x01") if item)
-    if fields.get("t") not in ("line", "branch", "user"):
-        fail("%s:%d: unexpected point type %r" % (merged, number, fields.get("t")))
-    fields["count"] = int(match.group(2))
-    fields["excluded"] = ""
-    points.append(fields)
-
-# exclusions, each tied to one source line
-for entry in os.environ["COVERAGE_EXCLUDE"].strip().splitlines():
-    path, text, arm, instance, reason = [word.strip() for word in entry.split("|", 4)]
-    lines = [n for n, source in enumerate(open(path), 1) if source.strip() == text]
-    if len(lines) != 1:
-        fail("exclusion in %s matches %d source lines: %s" % (path, len(lines), text))
-    hits = [p for p in points if p["f"] == path and int(p["l"]) == lines[0]
-            and arm in ("*", p["o"]) and (instance == "*" or p["h"].endswith(instance))]
-    if not hits:
-        fail("exclusion in %s:%d matches no point: %s" % (path, lines[0], text))
-    for p in hits:
-        p["excluded"] = reason
-
-# assertion-only code: ifndef SYNTHESIS blocks and the assertion macros
-macros = set(re.findall(r"^`define\s+(\w+)", open("rtl/eul_assert.svh").read(), re.M))
-for path in sorted(set(p["f"] for p in points)):
-    only = set()
-    stack = []
-    for n, source in enumerate(open(path), 1):
-        words = source.split()
-        directive = words[0] if words else ""
-        if directive in ("`ifdef", "`ifndef"):
-            stack.append(directive == "`ifndef" and words[1:2] == ["SYNTHESIS"])
-        elif directive in ("`else", "`elsif") and stack:
-            stack[-1] = False
-        elif directive == "`endif" and stack:
-            stack.pop()
-        macro = re.match(r"`(\w+)", directive)
-        if any(stack) or (macro and macro.group(1) in macros):
-            only.add(n)
-    for p in points:
-        if p["f"] == path and int(p["l"]) in only and not p["excluded"]:
-            p["excluded"] = "assertion-only code, absent from the netlist"
-
-# units in file list order
-units = [line.strip() for line in open(filelist)
-         if line.strip().startswith("rtl/") and line.strip().endswith(".sv")]
-units += sorted(set(p["f"] for p in points) - set(units))
-
-def tally(selected, kind):
-    chosen = [p for p in selected if p["t"] == kind]
-    return sum(1 for p in chosen if p["count"]), len(chosen)
-
-def percent(hit, total):
-    return "%6.1f%%" % (100.0 * hit / total) if total else "      -"
-
-# totals against the tool summary
-for kind in ("line", "branch"):
-    match = re.search(r"^\s*%s\s*:.*\(\s*(\d+)/\s*(\d+)\)" % kind, open(summary).read(), re.M)
-    if not match:
-        fail("no %s total in %s" % (kind, summary))
-    if tally(points, kind) != (int(match.group(1)), int(match.group(2))):
-        fail("%s points %d/%d differ from the summary %s/%s"
-             % ((kind,) + tally(points, kind) + match.groups()))
-
-print()
-print("%-18s %15s %8s %15s %8s %9s" % ("unit", "lines", "", "branches", "", "excluded"))
-counted = [p for p in points if not p["excluded"]]
-shortfall = []
-for path in units:
-    mine = [p for p in counted if p["f"] == path]
-    line_hit, line_total = tally(mine, "line")
-    branch_hit, branch_total = tally(mine, "branch")
-    excluded = sum(1 for p in points if p["f"] == path and p["excluded"])
-    name = os.path.splitext(os.path.basename(path))[0]
-    note = ""
-    if not line_total and not branch_total:
-        note = "no points"
-    elif (line_total and line_hit < target / 100 * line_total) or \
-            (branch_total and branch_hit < target / 100 * branch_total):
-        note = "below target"
-    print("%-18s %7d/%-7d %8s %7d/%-7d %8s %9d  %s" % (name, line_hit, line_total, percent(line_hit, line_total),
-          branch_hit, branch_total, percent(branch_hit, branch_total), excluded, note))
-
-line_hit, line_total = tally(counted, "line")
-branch_hit, branch_total = tally(counted, "branch")
-print("%-18s %7d/%-7d %8s %7d/%-7d %8s %9d" % ("total", line_hit, line_total, percent(line_hit, line_total),
-      branch_hit, branch_total, percent(branch_hit, branch_total), len(points) - len(counted)))
-print()
-
-for kind, hit, total in (("line", line_hit, line_total), ("branch", branch_hit, branch_total)):
-    figure = "%s coverage %.1f%%" % (kind, 100.0 * hit / total if total else 0.0)
-    if total and hit >= target / 100 * total:
-        print("%s meets the %g%% target" % (figure, target))
-    else:
-        print("%s is below target (%g%%), which does not fail the run yet" % (figure, target))
-user_hit, user_total = tally(points, "user")
-print("cover points %d of %d hit" % (user_hit, user_total) if user_total else "cover points: none in the design")
-
-print()
-for p in sorted(points, key=lambda p: (units.index(p["f"]), int(p["l"]))):
-    if not p["count"]:
-        print("%s %s:%s %s %s%s" % ("excluded" if p["excluded"] else "uncovered", p["f"], p["l"], p["o"], p["h"],
-              " (" + p["excluded"] + ")" if p["excluded"] else ""))
+# cover points that every sign-off run must hit: name | event
+define COVERAGE_COVERS
+EgSeamTie | e/gamma seed at column 63 beside an equal tower at column 0
+JetSeamTie | jet peak at super-tower column 31 beside an equal central sum at column 0
+EgRingFirst | e/gamma candidate in ring 0
+EgRingLast | e/gamma candidate in ring 19
+MarkerSwapBusy | bank swap at a marker with six records held
+AllTracksInWindow | all 80 tracks of a crossing in the window of one cluster
+ResyncMidOrbit | resync taken while trigger-enable is high, off a marker crossing
+CalCrcError | CRC error on a calorimeter lane
+CalSlipError | crossing-number slip on a calorimeter lane
+CalStartError | missing start flag on a calorimeter lane
+CalValidError | valid dropped on a calorimeter lane
+TrkCrcError | CRC error on a track lane
+TrkSlipError | crossing-number slip on a track lane
+TrkStartError | missing start flag on a track lane
+TrkValidError | valid dropped on a track lane
+MuoCrcError | CRC error on a muon lane
+MuoSlipError | crossing-number slip on a muon lane
+MuoStartError | missing start flag on a muon lane
+MuoValidError | valid dropped on a muon lane
+RuleVeto0 | wanted accept refused by trigger rule 0
+RuleVeto1 | wanted accept refused by trigger rule 1
+RuleVeto2 | wanted accept refused by trigger rule 2
+RuleVeto3 | wanted accept refused by trigger rule 3
+CondCountHolds | count condition (type 1) true
+CondSumBitHolds | sum-bit condition (type 2) true
+CondTrueHolds | true condition (type 3) true
+StallFirstBeat | record held by tready low at its first beat
+StallLastBeat | record held by tready low at its last beat
+JetPileupClamp | jet pile-up bin clamped at 15
+AllPhasesMarked | hunting lane with all ten bad-phase marks set
 endef
-export COVERAGE_REPORT
+export COVERAGE_COVERS
+
+# cover points measured but not yet required: name | reason
+define COVERAGE_COVERS_PENDING
+CondPairHolds | pair conditions (type 4) are not built, so no condition of that type can be true
+endef
+export COVERAGE_COVERS_PENDING

@@ -1,0 +1,30 @@
+`include "eul_assert.svh"
+
+// verilator coverage_off
+module eul_cover_gdl
+  import eul_gdl_pkg::*;
+(
+    input logic       clk_i,
+    input logic       rst_ni,
+    input logic       valid_i,
+    input cond_type_e kind_i,
+    input logic       cond_i
+);
+
+  // type 0 is never true
+  `EUL_COVER(CondCountHolds, valid_i && (kind_i == CondCount) && cond_i)
+  `EUL_COVER(CondSumBitHolds, valid_i && (kind_i == CondSumBit) && cond_i)
+  `EUL_COVER(CondTrueHolds, valid_i && (kind_i == CondTrue) && cond_i)
+
+  // pair conditions are not built yet, so this point is measured but not required
+  `EUL_COVER(CondPairHolds, valid_i && (kind_i == CondPair4) && cond_i)
+
+endmodule
+
+bind eul_gdl_eng eul_cover_gdl u_cover (
+    .clk_i  (clk_i),
+    .rst_ni (rst_ni),
+    .valid_i(pass_valid_q),
+    .kind_i (kind_q),
+    .cond_i (cond_d)
+);
