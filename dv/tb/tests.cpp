@@ -9,6 +9,7 @@
 
 #include "env.h"
 #include "eul_regs.h"
+#include "tests_cover.h"
 
 namespace tb {
 
@@ -1194,6 +1195,10 @@ const std::vector<TestCase>& tests() {
       {"swap", test_swap},
       {"reset", test_reset},
       {"soak", test_soak},
+      {"cover_pileup_clamp", test_cover_pileup_clamp},
+      {"cover_phase_marks", test_cover_phase_marks},
+      {"cover_swap_busy", test_cover_swap_busy},
+      {"cover_rules", test_cover_rules},
   };
   return list;
 }
