@@ -1199,6 +1199,7 @@ const std::vector<TestCase>& tests() {
       {"cover_phase_marks", test_cover_phase_marks},
       {"cover_swap_busy", test_cover_swap_busy},
       {"cover_rules", test_cover_rules},
+      {"cover_tracks_window", test_cover_tracks_window},
   };
   return list;
 }

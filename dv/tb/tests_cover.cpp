@@ -1,3 +1,4 @@
+#include <algorithm>
 #include <array>
 #include <cstdint>
 #include <string>
@@ -140,6 +141,43 @@ void test_cover_rules(Env& env) {
   env.run_crossings(400);
   env.finish();
   env.expect(env.vetoes_rule >= 100, 0, "accepts vetoed by the rules", 100, env.vetoes_rule);
+}
+
+// all 80 tracks of a crossing inside one cluster's window and above the
+// quality cut, with the window crossing the phi seam in some crossings
+void test_cover_tracks_window(Env& env) {
+  random_skews(env, 0, 12);
+  const unsigned kQualityMin = 2;
+  env.generator = [&](Event& ev, uint64_t n) {
+    Gen& g = env.gen;
+    if (n % 2) {
+      light_traffic(env, ev);
+      return;
+    }
+    g.pileup(ev, 0.03, 4);
+    int ring = static_cast<int>(g.uniform(0, kRings - 1));
+    int col = g.chance(0.3) ? (g.chance(0.5) ? 0 : kColumns - 1) : static_cast<int>(g.uniform(0, kColumns - 1));
+    g.shower(ev, ring, col, g.uniform(40, 120), g.chance(0.5));
+    // the window is four quarter units either side of the seed centre
+    for (int i = 0; i < kTracks; ++i) {
+      Track& t = ev.tracks[i];
+      t.valid = true;
+      t.quality = g.uniform(kQualityMin, 7);
+      t.charge = g.uniform(0, 1);
+      t.eta = static_cast<unsigned>(std::clamp(4 * ring + 2 + static_cast<int>(g.uniform(0, 8)) - 4, 0, 79));
+      t.phi = static_cast<unsigned>((4 * col + 2 + static_cast<int>(g.uniform(0, 8)) - 4 + 256) % 256);
+      t.pt = g.uniform(1, 150);
+    }
+  };
+  env.start([&] {
+    env.menu_accept_all();
+    env.write_ok(EUL_SHADOW(EUL_BANK_EGC_SEED_THR), 10);
+    env.write_ok(EUL_SHADOW(EUL_BANK_TRK_WINDOW), (4u << EUL_TRK_WINDOW_DPHI_SHIFT) |
+                                                      (4u << EUL_TRK_WINDOW_DETA_SHIFT) |
+                                                      (kQualityMin << EUL_TRK_WINDOW_QMIN_SHIFT));
+  });
+  env.run_crossings(120);
+  env.finish();
 }
 
 }  // namespace tb
