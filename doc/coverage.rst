@@ -1,18 +1,22 @@
 Coverage
 ========
 
-Line and branch coverage is measured on a second Verilator build of
-``eul_top``, made with the options of the top-level testbench plus
-``--coverage-line`` and ``--coverage-user``. Toggle coverage is not built.
-The testbench and the reference model are linked unchanged, and every test
-and seed of ``dv/tests/cases/regression.txt`` runs once from random initial
-state with assertions on. At the end of each run the testbench writes the
-design's counters to a data file of its own, so runs can go in parallel.
+Line, branch and cover-point coverage is measured on a second Verilator
+build of ``eul_top``, made with the options of the top-level testbench plus
+``--coverage-line`` and ``--coverage-user``. Toggle, expression and FSM
+coverage are not built. The cover points are written in bind modules under
+``dv/cover``, which are bound into the units in this build only, so the RTL
+and the plain testbench build are unchanged. The testbench and the
+reference model are linked unchanged, and every test and seed of
+``dv/tests/cases/regression.txt`` runs once from random initial state with
+assertions on. At the end of each run the testbench writes the design's
+counters to a data file of its own, so runs can go in parallel.
 ``verilator_coverage`` merges the files, and the report is read from the
 merged points.
 
 The requirements set the target at 90% of the RTL's lines and of its
-branches, with a written reason for every exclusion.
+branches after exclusions, with a written reason for every exclusion, and
+every cover point of the test plan hit.
 
 Running
 -------
@@ -25,19 +29,28 @@ Running
      - Action
    * - ``make coverage``
      - builds ``build/coverage/Vtb``, runs the regression list with it, merges
-       the data and prints the table
+       the data, prints the tables and fails unless every check passes
    * - ``make coverage-harness``
      - builds the instrumented testbench only
    * - ``COVERAGE_JOBS=N``
      - parallel jobs of the build and of the runs, 4 unless given
 
-``make coverage`` fails if the build fails, if any run of the list fails,
-if the set of data files differs from the list's tests and seeds, if a line
-of the merged data cannot be parsed, if an exclusion no longer matches its
-source line, or if the totals it counts differ from the summary of
-``verilator_coverage``. A figure under the target is printed as
-``below target`` and does not fail the run. The target is not enforced yet,
-and the run is not part of ``make test`` or CI.
+``make coverage`` fails in any of these cases:
+
+* the build fails, or a run of the list fails other than a known failure
+  listed in ``dv/tests/known_failing.txt``;
+* the set of data files differs from the list's tests and seeds;
+* a line of the merged data cannot be parsed, or its totals differ from the
+  summary of ``verilator_coverage``;
+* a line or branch point comes from a file outside ``rtl/``;
+* an exclusion has no reason or no longer matches exactly one source line
+  with at least one point;
+* the line or the branch figure after exclusions is below 90%;
+* a required cover point is not found in the data or has a count of 0, or
+  the data holds a cover point that is not listed.
+
+The data of a known failure is left out of the merge, so a point reached
+only by a failing run counts as not hit. The list is empty at present.
 
 .. list-table::
    :header-rows: 1
@@ -47,6 +60,8 @@ and the run is not part of ``make test`` or CI.
      - Contents
    * - ``build/coverage/dat/<test>.<seed>.dat``
      - counters of one run
+   * - ``build/coverage/runs.txt``
+     - the data files merged
    * - ``build/coverage/merged.dat``
      - merged counters
    * - ``build/coverage/coverage.info``
@@ -56,8 +71,12 @@ and the run is not part of ``make test`` or CI.
    * - ``build/coverage/summary.txt``
      - totals from ``verilator_coverage``, before exclusions
    * - ``build/coverage/report.txt``
-     - the per-unit table, the figures against the target and every
-       uncovered or excluded point
+     - the per-unit table, the figures against the target, the cover
+       points with their counts and every uncovered or excluded point
+
+The exclusions and the lists of required and pending cover points are kept
+in ``dv/coverage.mk``. The report is made by
+``dv/cover/coverage_report.py``.
 
 What is counted
 ---------------
@@ -72,17 +91,137 @@ points. Functions declared in packages are not instrumented either, so the
 arms of ``sat_mag`` in ``eul_sum_pkg`` and of the bank maps in ``eul_csr_pkg``
 are not measured.
 
-``--coverage-user`` adds the design's ``cover property`` statements. The RTL
-has none at present, so the report prints ``cover points: none in the
-design``.
+Verilator 5.052 leaves the counter of an ``if`` arm that ends in ``return``
+at zero, although the arm runs. A function declared in a module must
+therefore assign a result variable in each arm and return it once at the
+end, as ``decode`` and ``gain_et`` in ``eul_cal`` do. The early returns of
+the package functions do not matter, because those are not measured.
+
+A cover point is a ``cover property`` whose count is the number of clock
+cycles in which its expression held. A point bound into a module with
+several instances (``eul_gdl_eng``) is counted as the sum over the
+instances. The bind modules are compiled with ``coverage_off``, so they add
+no line or branch points of their own.
+
+Cover points
+------------
+
+Each bind module takes the signals of its unit by name. The lane-error
+kinds are told apart in the bind module of ``eul_lnk``, which keeps the
+start flag and crossing-number result of word 3 of each lane's frame until
+the frame ends. The counts are those of the run given under Results.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 22 12 46 20
+
+   * - Cover point
+     - Unit
+     - Event
+     - Count
+   * - ``EgSeamTie``
+     - ``eul_egc``
+     - seed at column 63 beside an equal EM tower at column 0 of its ring
+     - 634
+   * - ``JetSeamTie``
+     - ``eul_jet``
+     - peak at super-tower column 31 beside an equal central sum at column 0
+     - 9829
+   * - ``EgRingFirst``
+     - ``eul_egc``
+     - e/gamma candidate in ring 0
+     - 4921
+   * - ``EgRingLast``
+     - ``eul_egc``
+     - e/gamma candidate in ring 19
+     - 2621
+   * - ``MarkerSwapBusy``
+     - ``eul_top``
+     - bank swap applied at a marker crossing while the derandomizer holds
+       six records
+     - 10
+   * - ``AllTracksInWindow``
+     - ``eul_trk``
+     - all 80 tracks of a crossing pass the quality cut and lie in the
+       window of one valid cluster
+     - 148
+   * - ``ResyncMidOrbit``
+     - ``eul_tcs``
+     - resync applied at a crossing other than a marker crossing while
+       trigger-enable is high
+     - 62
+   * - ``CalCrcError``, ``TrkCrcError``, ``MuoCrcError``
+     - ``eul_lnk``
+     - locked frame with a CRC error on a calorimeter, track or muon lane
+     - 19, 9, 6
+   * - ``CalSlipError``, ``TrkSlipError``, ``MuoSlipError``
+     - ``eul_lnk``
+     - locked frame with a crossing number other than the expected one
+     - 11, 7, 6
+   * - ``CalStartError``, ``TrkStartError``, ``MuoStartError``
+     - ``eul_lnk``
+     - locked frame without its start flag
+     - 6, 6, 6
+   * - ``CalValidError``, ``TrkValidError``, ``MuoValidError``
+     - ``eul_lnk``
+     - locked frame with a word sent with valid low
+     - 14, 7, 7
+   * - ``RuleVeto0`` to ``RuleVeto3``
+     - ``eul_tcs``
+     - wanted accept at a decision while the rule is broken
+     - 8982, 2726, 1706, 614
+   * - ``CondCountHolds``
+     - ``eul_gdl_eng``
+     - count condition (type 1) true
+     - 50849
+   * - ``CondSumBitHolds``
+     - ``eul_gdl_eng``
+     - sum-bit condition (type 2) true
+     - 24172
+   * - ``CondTrueHolds``
+     - ``eul_gdl_eng``
+     - true condition (type 3) true
+     - 38454
+   * - ``StallFirstBeat``
+     - ``eul_daq``
+     - ``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low at the first beat
+       of a record
+     - 3805
+   * - ``StallLastBeat``
+     - ``eul_daq``
+     - the same at the last beat
+     - 1218
+   * - ``JetPileupClamp``
+     - ``eul_jet``
+     - window occupancy of 512, so the pile-up bin is clamped at 15
+     - 574
+   * - ``AllPhasesMarked``
+     - ``eul_lnk``
+     - failed candidate frame of a hunting lane that sets its tenth
+       bad-phase mark, which clears all ten
+     - 16
+
+A condition of type 0 can never be true, so it has no point.
+``CondPairHolds`` (a pair condition of type 4 true) is bound and measured,
+but it is kept in the pending list of ``dv/coverage.mk`` and not required,
+because pair conditions are not built and its count is 0. It is made a
+required point by moving its line to the required list once pair conditions
+are in the RTL.
+
+The tests ``cover_pileup_clamp``, ``cover_phase_marks``, ``cover_swap_busy``,
+``cover_rules`` and ``cover_tracks_window`` (``dv/tb/tests_cover.cpp``) give
+the stimulus that the other tests of the list do not. They are checked by
+the model and the testbench's own checks in the same way as every other
+test.
 
 Results
 -------
 
-Measured by ``make coverage`` on the 85 runs of the regression list, all of
-which passed. Before exclusions ``verilator_coverage`` reports 682 of 687 line
-points (99.3%) and 819 of 830 branch points (98.7%). After the exclusions
-below, both figures meet the target.
+Measured by ``make coverage`` on the 96 runs of the regression list, all
+of which passed. Before exclusions ``verilator_coverage`` reports 682 of 687
+line points and 823 of 830 branch points. After the exclusions below, all
+662 line points and all 801 branch points are hit (100.0% of each), and all
+30 required cover points are hit.
 
 .. list-table::
    :header-rows: 1
@@ -121,8 +260,8 @@ below, both figures meet the target.
    * - ``eul_lnk_lane``
      - 24/24
      - 100.0%
-     - 59/60
-     - 98.3%
+     - 60/60
+     - 100.0%
      - 0
    * - ``eul_lnk``
      - 10/10
@@ -139,8 +278,8 @@ below, both figures meet the target.
    * - ``eul_cal``
      - 28/28
      - 100.0%
-     - 16/18
-     - 88.9%
+     - 18/18
+     - 100.0%
      - 4
    * - ``eul_egc_blk``
      - 18/18
@@ -157,8 +296,8 @@ below, both figures meet the target.
    * - ``eul_jet``
      - 43/43
      - 100.0%
-     - 27/28
-     - 96.4%
+     - 28/28
+     - 100.0%
      - 4
    * - ``eul_sum_dot``
      - 32/32
@@ -271,13 +410,12 @@ below, both figures meet the target.
    * - Total
      - 662/662
      - 100.0%
-     - 797/801
-     - 99.5%
+     - 801/801
+     - 100.0%
      - 54
 
-Branch coverage of ``eul_cal`` is below target, for the tool reason given
-under the uncovered points. The unit testbenches under ``dv/<unit>/`` are not
-part of the measurement. Only the top-level regression list is run.
+The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
+Only the top-level regression list is run.
 
 Exclusions
 ----------
@@ -338,31 +476,41 @@ stands in for the macro's behaviour rather than checking it.
 Uncovered points
 ----------------
 
+No line or branch point is left uncovered after the exclusions. Two
+excluded assertion-only points are not hit, as listed under Exclusions. The
+``seg == 0`` arm of ``decode`` and the saturation arm of ``gain_et`` in
+``eul_cal``, which the tool had counted as zero while they ended in
+``return``, are counted and hit since those functions were given a single
+``return``.
+
+Run time
+--------
+
+``make coverage COVERAGE_JOBS=2`` from an empty ``build/coverage`` took
+18 min 26 s of wall time and 14 min 51 s of user CPU time, on an 8-core
+machine that other jobs kept at a load average of about 24. The same
+target before the cover points and the five ``cover_`` tests were added
+took 11 min 55 s at a load average below 5.
+
 .. list-table::
    :header-rows: 1
-   :widths: 16 34 50
+   :widths: 50 25 25
 
-   * - Unit
-     - Point
-     - Reason
-   * - ``eul_cal``
-     - ``seg == 0`` arm of ``decode``
-     - Not counted by the tool. Verilator 5.052 leaves the counter of an
-       ``if`` arm that ends in ``return`` at zero, as a small function of the
-       same shape, run outside the project, also showed. The arm does run,
-       on 103,780,652 of the 105,106,944 calls, that is every call minus
-       those counted on the ``else`` arm.
-   * - ``eul_cal``
-     - saturation arm of ``gain_et``
-     - The same tool limit. By the same count the arm runs on 431,667 calls.
-   * - ``eul_jet``
-     - clamp of the pile-up bin to 15 in ``peak_bin_q``
-     - The clamp acts only at a window occupancy of 512 or more. No test
-       generates that much occupancy.
-   * - ``eul_lnk_lane``
-     - clearing of the bad-phase marks when all ten are set
-     - No test makes a hunting lane fail candidate frames at all ten start
-       phases between two marker crossings.
+   * - Step
+     - Wall time, loaded
+     - Wall time, before
+   * - Verilator and C++ compile of ``eul_top``
+     - 843 s
+     - 386 s
+   * - testbench compile and link
+     - 61 s
+     - about 65 s
+   * - runs of the list (sum of the runs' own times)
+     - 96 runs, about 200 s (390 s)
+     - 85 runs, about 260 s (512 s)
+   * - merge, annotation and report
+     - under 10 s
+     - under 10 s
 
-The two ``eul_cal`` points are left in the figure as uncovered, because an
-exclusion is kept for code that cannot run, and these arms do run.
+The compile of the Verilated model takes most of the time, and it depends
+strongly on the load of the machine.

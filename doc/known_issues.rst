@@ -79,12 +79,12 @@ Sign-off runs not yet in place
 * ``make formal`` and ``make mutants`` do not exist yet. Deliberate test
   bugs were applied by hand to copies of several units and of the model
   during development, but no RTL mutant table is committed.
-* ``make coverage`` runs outside CI. ``eul_cal`` reports 88.9% of its
-  branches against the 90% target, because Verilator records zero for an
-  ``if`` arm that ends in ``return`` (two arms that run millions of times).
-  The jet pile-up bin clamp at 15 and the clearing of bad-phase marks when
-  all ten phases are marked are not reached by any test. The RTL has no
-  cover points yet, and toggle, expression and FSM coverage are not
-  measured (see ``doc/coverage.rst``).
+* ``make coverage`` is not yet part of the CI command. It fails below 90%
+  of lines or branches after exclusions and on any required cover point
+  with a count of 0, and its last run met every check
+  (Coverage, section Results). Toggle, expression and FSM coverage are not
+  measured.
+* The cover point of a pair condition (type 4) being true is measured but
+  not required, because pair conditions are not built.
 * The gate-level check of the synthesized netlist in Icarus has not been
   run.
