@@ -10,6 +10,7 @@
 #include "env.h"
 #include "eul_regs.h"
 #include "stim.h"
+#include "tests_cover.h"
 
 namespace tb {
 
@@ -1150,6 +1151,11 @@ const std::vector<TestCase>& tests() {
       {"pair_menus", test_pair_menus},
       {"swap_window", test_swap_window},
       {"trig_en_rise", test_trig_en_rise},
+      {"cover_pileup_clamp", test_cover_pileup_clamp},
+      {"cover_phase_marks", test_cover_phase_marks},
+      {"cover_swap_busy", test_cover_swap_busy},
+      {"cover_rules", test_cover_rules},
+      {"cover_tracks_window", test_cover_tracks_window},
   };
   return list;
 }
