@@ -1174,6 +1174,10 @@ void test_soak(Env& env) {
 
 }  // namespace
 
+void test_trk_window_edges(Env& env);
+void test_csr_lane_words(Env& env);
+void test_rule_swap(Env& env);
+
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
       {"smoke", test_smoke},
@@ -1194,6 +1198,9 @@ const std::vector<TestCase>& tests() {
       {"swap", test_swap},
       {"reset", test_reset},
       {"soak", test_soak},
+      {"trk_window_edges", test_trk_window_edges},
+      {"csr_lane_words", test_csr_lane_words},
+      {"rule_swap", test_rule_swap},
   };
   return list;
 }
