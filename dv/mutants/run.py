@@ -214,6 +214,29 @@ def run_test(args, test, workdir, log):
     return "pass" if code == 0 and summary and summary[-1].startswith("PASS ") else "fail"
 
 
+def prove(args, row, workdir, log):
+    """'equivalent', 'proof failed' or 'proof time-out', from eqy on the unit named in the note"""
+    top = re.match(r"eqy (\w+):", row["note"]).group(1)
+    lists = {}
+    for side, base in (("gold", ROOT), ("gate", workdir)):
+        lists[side] = os.path.join(workdir, side + ".f")
+        with open(lists[side], "w") as f:
+            for line in open(os.path.join(ROOT, "rtl", "eul.f")):
+                f.write(line.replace("+incdir+rtl", "+incdir+" + os.path.join(base, "rtl"))
+                        .replace("rtl/", os.path.join(base, "rtl") + "/"))
+    config = os.path.join(workdir, "proof.eqy")
+    with open(config, "w") as f:
+        for side in ("gold", "gate"):
+            f.write("[%s]\nread_slang -DSYNTHESIS -f %s --top %s\nprep -top %s\n\n" % (side, lists[side], top, top))
+        f.write("[strategy sat]\nuse sat\ndepth 10\n")
+    code = run(["eqy", "-f", "-j", str(args.build_jobs), "-d", os.path.join(workdir, "proof"), config],
+               workdir, log, args.proof_timeout)
+    if code is None:
+        return "proof time-out"
+    text = open(log, errors="replace").read()
+    return "equivalent" if code == 0 and "Successfully proved designs equivalent" in text else "proof failed"
+
+
 def kind_of(test):
     name = test.split("/")[0]
     return name if name in UNIT_TESTS else "harness"
@@ -264,6 +287,8 @@ def run_mutant(args, harness, row, base):
         note = apply(row, workdir)
     except LookupError as gone:
         return "line gone", str(gone), time.time() - start
+    if row["note"].startswith("eqy "):
+        return prove(args, row, workdir, log), note, time.time() - start
     error = build(args, harness, kind_of(row["test"]), workdir, log)
     if error:
         return error.split(",")[0], error, time.time() - start
@@ -281,6 +306,7 @@ def main():
     ap.add_argument("--build-jobs", type=int, default=1, help="compile jobs of one build")
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one test run, in seconds")
     ap.add_argument("--build-timeout", type=int, default=3600)
+    ap.add_argument("--proof-timeout", type=int, default=3600, help="wall-clock limit of one eqy run, in seconds")
     ap.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     ap.add_argument("--cache", default=os.path.join(ROOT, "build", "ccache"))
     ap.add_argument("--only", default="", help="comma-separated ids")
@@ -289,7 +315,7 @@ def main():
     args.out = os.path.abspath(args.out)
     args.cache = os.path.abspath(args.cache)
 
-    for tool in ("verilator", "ccache", "g++", "make", "shuf"):
+    for tool in ("verilator", "ccache", "g++", "make", "eqy"):
         if not shutil.which(tool):
             sys.exit("mutants: %s is not on PATH" % tool)
 
@@ -308,7 +334,7 @@ def main():
     harness = Harness(args)
 
     start = time.time()
-    tests = set(r["test"] for r in active)
+    tests = set(r["test"] for r in active if not r["note"].startswith("eqy "))
     kinds = sorted(set(kind_of(t) for t in tests))
     base = run_base(args, harness, kinds, tests)
 
@@ -333,15 +359,15 @@ def main():
     counts = {}
     for status in results.values():
         counts[status] = counts.get(status, 0) + 1
-    order = ["killed", "survived", "waived", "build error", "build time-out", "time-out", "line gone", "not run"]
-    parts = ["%d %s" % (counts.get(s, 0), s) for s in order[:3]]
-    parts += ["%d %s" % (counts[s], s) for s in counts if s not in order[:3]]
+    order = ["killed", "equivalent", "survived", "waived"]
+    parts = ["%d %s" % (counts.get(s, 0), s) for s in order]
+    parts += ["%d %s" % (counts[s], s) for s in sorted(counts) if s not in order]
     say("%s; %d removed from the table; %.0f s" % (", ".join(parts), removed, time.time() - start))
     waivers = sum(1 for r in rows if r["note"].startswith("waived"))
     if waivers > 2:
         say("mutants: %d rows are waived, at most two may be" % waivers)
         return 1
-    failed = any(s not in ("killed", "waived") for s in results.values())
+    failed = any(s not in ("killed", "equivalent", "waived") for s in results.values())
     return 1 if failed else 0
 
 
