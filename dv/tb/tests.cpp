@@ -1125,6 +1125,9 @@ void test_pairs(Env& env);
 void test_pair_menus(Env& env);
 void test_swap_window(Env& env);
 void test_trig_en_rise(Env& env);
+void test_trk_window_edges(Env& env);
+void test_csr_lane_words(Env& env);
+void test_rule_swap(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1156,6 +1159,9 @@ const std::vector<TestCase>& tests() {
       {"cover_swap_busy", test_cover_swap_busy},
       {"cover_rules", test_cover_rules},
       {"cover_tracks_window", test_cover_tracks_window},
+      {"trk_window_edges", test_trk_window_edges},
+      {"csr_lane_words", test_csr_lane_words},
+      {"rule_swap", test_rule_swap},
   };
   return list;
 }
