@@ -2,7 +2,10 @@
 
 module eul_cal
   import eul_pkg::*;
-(
+#(
+    // fewer columns only for a reduced layout run
+    parameter int unsigned NumBuiltCols = NumCols
+) (
     input  logic             clk_i,
     // verilator lint_off SYNCASYNCNET
     // the latency assertions keep a history that sees the reset as data
@@ -77,6 +80,10 @@ module eul_cal
     return prod[GainShift+:TowerEtW];
   endfunction
 
+  if (NumBuiltCols < 1 || NumBuiltCols > NumCols) begin : gen_bad_cols
+    $error("eul_cal: NumBuiltCols outside 1 to NumCols");
+  end
+
   // tables
   logic [MaskRowW-1:0] mask_row;
   logic [1:0][MaskRowW-1:0] pu_row;
@@ -110,13 +117,22 @@ module eul_cal
   end
 
   // stage 0: codes and threshold
+  payload_t [NumCols-1:0] cal_word;
   code_t [1:0][NumCols-1:0] code0_q;
   logic [NumThrCopies-1:0][CodeW-1:0] thr0_q;
 
+  for (genvar c = 0; c < NumCols; c++) begin : gen_col
+    if (c < NumBuiltCols) begin : gen_built
+      assign cal_word[c] = row_i.cal[c];
+    end else begin : gen_unbuilt
+      assign cal_word[c] = '0;
+    end
+  end
+
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCols; c++) begin
-      code0_q[0][c] <= row_i.cal[c][15:0];
-      code0_q[1][c] <= row_i.cal[c][31:16];
+      code0_q[0][c] <= cal_word[c][15:0];
+      code0_q[1][c] <= cal_word[c][31:16];
     end
   end
 

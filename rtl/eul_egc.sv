@@ -2,7 +2,10 @@
 
 module eul_egc
   import eul_pkg::*;
-(
+#(
+    // fewer blocks only for a reduced layout run
+    parameter int unsigned NumBuiltBlocks = EgPerRow
+) (
     input  logic             clk_i,
     /* verilator lint_off SYNCASYNCNET */  // assertions disable on the reset as well
     input  logic             rst_ni,
@@ -19,6 +22,10 @@ module eul_egc
   localparam int unsigned PairW = TowerEtW + 1;
   localparam int unsigned QuadW = TowerEtW + 2;
   localparam int unsigned MidW = TowerEtW + 3;
+
+  if (NumBuiltBlocks < 1 || NumBuiltBlocks > EgPerRow) begin : gen_bad_blocks
+    $error("eul_egc: NumBuiltBlocks outside 1 to EgPerRow");
+  end
 
   if (Latency != NumStages + 2) begin : gen_bad_latency
     $error("eul_egc: pipeline depth does not match the row schedule");
@@ -186,22 +193,29 @@ module eul_egc
       assign blk_inner[l] = inner2_q[(2*j+NumCols-2+l)%NumCols];
     end
 
-    eul_egc_blk u_blk (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .seed_i    (blk_seed),
-        .em_pair_i (blk_em_pair),
-        .had_pair_i(blk_had_pair),
-        .outer_i   (blk_outer),
-        .inner_i   (blk_inner),
-        .had_mult_i(ctl_q[2].had_mult),
-        .iso_frac_i(ctl_q[4].iso_frac),
-        .valid_i   (ctl_q[5].hdr.valid),
-        .pass_o    (pass[j]),
-        .ring_o    (ring[j]),
-        .col_o     (col[j]),
-        .et_o      (et[j])
-    );
+    if (j < NumBuiltBlocks) begin : gen_built
+      eul_egc_blk u_blk (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .seed_i    (blk_seed),
+          .em_pair_i (blk_em_pair),
+          .had_pair_i(blk_had_pair),
+          .outer_i   (blk_outer),
+          .inner_i   (blk_inner),
+          .had_mult_i(ctl_q[2].had_mult),
+          .iso_frac_i(ctl_q[4].iso_frac),
+          .valid_i   (ctl_q[5].hdr.valid),
+          .pass_o    (pass[j]),
+          .ring_o    (ring[j]),
+          .col_o     (col[j]),
+          .et_o      (et[j])
+      );
+    end else begin : gen_unbuilt
+      assign pass[j] = 1'b0;
+      assign ring[j] = 1'b0;
+      assign col[j]  = 1'b0;
+      assign et[j]   = '0;
+    end
   end
 
   // candidate row

@@ -2,7 +2,10 @@
 
 module eul_jet
   import eul_pkg::*;
-(
+#(
+    // fewer super-tower columns only for a reduced layout run
+    parameter int unsigned NumBuiltStCols = NumStCols
+) (
     input  logic             clk_i,
     // verilator lint_off SYNCASYNCNET
     input  logic             rst_ni,    // assertions disable on the reset as well
@@ -37,6 +40,23 @@ module eul_jet
     return unsigned'((j + NumStCols) % NumStCols);
   endfunction
 
+  if (NumBuiltStCols < 1 || NumBuiltStCols > NumStCols) begin : gen_bad_cols
+    $error("eul_jet: NumBuiltStCols outside 1 to NumStCols");
+  end
+
+  // towers of the columns built
+  tower_t [1:0][NumCols-1:0] tower;
+
+  for (genvar c = 0; c < NumCols; c++) begin : gen_col
+    if (c < 2 * NumBuiltStCols) begin : gen_built
+      assign tower[0][c] = row_i.tower[0][c];
+      assign tower[1][c] = row_i.tower[1][c];
+    end else begin : gen_unbuilt
+      assign tower[0][c] = '0;
+      assign tower[1][c] = '0;
+    end
+  end
+
   // column sums of both rings
   row_hdr_t                            col_hdr_q;
   logic     [NumCols-1:0][ColSumW-1:0] col_sum_q;
@@ -53,8 +73,8 @@ module eul_jet
   // four-input add of 10-bit towers, a carry-save tree and one short adder
   always_ff @(posedge clk_i) begin
     for (int c = 0; c < NumCols; c++) begin
-      col_sum_q[c] <= ColSumW'(row_i.tower[0][c].em) + ColSumW'(row_i.tower[0][c].had) +
-          ColSumW'(row_i.tower[1][c].em) + ColSumW'(row_i.tower[1][c].had);
+      col_sum_q[c] <= ColSumW'(tower[0][c].em) + ColSumW'(tower[0][c].had) +
+          ColSumW'(tower[1][c].em) + ColSumW'(tower[1][c].had);
     end
     col_occ_q <= RowOccW'(row_i.occ[0]) + RowOccW'(row_i.occ[1]);
   end
