@@ -3,7 +3,10 @@
 module eul_lnk
   import eul_pkg::*;
   import eul_lnk_pkg::*;
-(
+#(
+    // fewer lanes only for a reduced layout run
+    parameter int unsigned NumBuiltLanes = NumLanes
+) (
     input  logic                        clk_i,
     // verilator lint_off SYNCASYNCNET
     // the latency assertions keep a history that sees the reset as data
@@ -28,6 +31,10 @@ module eul_lnk
   localparam logic [PhaseW-1:0] ErrPhase = PhaseW'(TLaneErr - 1 - 2 * CyclesPerXing - 2);
   localparam row_t LastRow = row_t'(NumRows - 1);
 
+  if (NumBuiltLanes < 1 || NumBuiltLanes > NumLanes) begin : gen_bad_lanes
+    $error("eul_lnk: NumBuiltLanes outside 1 to NumLanes");
+  end
+
   lnk_time_t [NumGroups-1:0] lane_time;
 
   for (genvar g = 0; g < NumGroups; g++) begin : gen_time
@@ -46,21 +53,29 @@ module eul_lnk
   logic [NumLanes-1:0] locked;
 
   for (genvar l = 0; l < NumLanes; l++) begin : gen_lane
-    eul_lnk_lane u_lane (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .data_i      (lane_data_i[l]),
-        .valid_i     (lane_valid_i[l]),
-        .time_i      (lane_time[l/GroupSize]),
-        .en_i        (lane_en_i[l]),
-        .err_clear_i (lane_err_clr_i[l]),
-        .cnt_clear_i (cnt_clear_i),
-        .payload_o   (payload[l]),
-        .err_o       (frame_err[l]),
-        .err_parity_o(frame_err_parity[l]),
-        .locked_o    (locked[l]),
-        .status_o    (lane_status_o[l])
-    );
+    if (l < NumBuiltLanes) begin : gen_built
+      eul_lnk_lane u_lane (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .data_i      (lane_data_i[l]),
+          .valid_i     (lane_valid_i[l]),
+          .time_i      (lane_time[l/GroupSize]),
+          .en_i        (lane_en_i[l]),
+          .err_clear_i (lane_err_clr_i[l]),
+          .cnt_clear_i (cnt_clear_i),
+          .payload_o   (payload[l]),
+          .err_o       (frame_err[l]),
+          .err_parity_o(frame_err_parity[l]),
+          .locked_o    (locked[l]),
+          .status_o    (lane_status_o[l])
+      );
+    end else begin : gen_unbuilt
+      assign payload[l]          = '0;
+      assign frame_err[l]        = 1'b0;
+      assign frame_err_parity[l] = 1'b0;
+      assign locked[l]           = 1'b0;
+      assign lane_status_o[l]    = '0;
+    end
   end
 
   // link ready, from the state of the cycle before. LANE_EN is taken as it
