@@ -59,6 +59,7 @@ export COVERAGE_EXCLUDE
 
 # cover points that every sign-off run must hit: name | event
 define COVERAGE_COVERS
+CondPairHolds | a pair condition (type 4) true
 EgSeamTie | e/gamma seed at column 63 beside an equal tower at column 0
 JetSeamTie | jet peak at super-tower column 31 beside an equal central sum at column 0
 EgRingFirst | e/gamma candidate in ring 0
@@ -94,6 +95,5 @@ export COVERAGE_COVERS
 
 # cover points measured but not yet required: name | reason
 define COVERAGE_COVERS_PENDING
-CondPairHolds | pair conditions (type 4) are not built, so no condition of that type can be true
 endef
 export COVERAGE_COVERS_PENDING

@@ -16,8 +16,7 @@ module eul_cover_gdl
   `EUL_COVER(CondSumBitHolds, valid_i && (kind_i == CondSumBit) && cond_i)
   `EUL_COVER(CondTrueHolds, valid_i && (kind_i == CondTrue) && cond_i)
 
-  // pair conditions are not built yet, so this point is measured but not required
-  `EUL_COVER(CondPairHolds, valid_i && (kind_i == CondPair4) && cond_i)
+  `EUL_COVER(CondPairHolds, valid_i && (kind_i == CondPair) && cond_i)
 
 endmodule
 
