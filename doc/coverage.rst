@@ -513,4 +513,7 @@ took 11 min 55 s at a load average below 5.
      - under 10 s
 
 The compile of the Verilated model takes most of the time, and it depends
-strongly on the load of the machine.
+strongly on the load of the machine. At the same load the plain build of
+``make harness`` took 475 s in Verilator and its C++ compile, and the 96
+runs of the list took 327 s summed on it, so an instrumented run takes about
+a fifth longer.
