@@ -825,8 +825,8 @@ tables, and read through APB at ``0x8000`` (see Tables). A read whose setup
 phase is in cycle ``s`` returns the count over every crossing whose L1A was
 issued before cycle ``s`` and after the latest clear, and over no later
 crossing. The read waits (``pready_o`` low) until that value is available,
-at most 32 cycles after its setup phase, and also waits for the clear after
-reset. The counters are read-only, and they can be read while a swap is
+and for the clear after reset, and completes at most 32 cycles after its
+setup phase in either case. The counters are read-only, and they can be read while a swap is
 pending.
 
 Readout
