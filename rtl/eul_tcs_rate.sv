@@ -85,17 +85,21 @@ module eul_tcs_rate
   end
 
   // clears since the latest l1a, and the same as it stood in the cycle before
-  // the setup phase of a read arriving now
+  // the setup phase of a read arriving now; a clear pulse in the setup cycle
+  // itself also zeroes the read
   logic pend_q;
   logic pend_late_q;
+  logic clear_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       pend_q      <= 1'b0;
       pend_late_q <= 1'b0;
+      clear_q     <= 1'b0;
     end else begin
       pend_q      <= clear_i || (pend_q && !l1a_q);
       pend_late_q <= pend_q;
+      clear_q     <= clear_i;
     end
   end
 
@@ -217,7 +221,7 @@ module eul_tcs_rate
             rd_state_q <= serve ? RdData : RdWait;
             rd_row_q   <= rd_row;
             rd_slot_q  <= rd_word_i[SlotW-1:0];
-            rd_zero_q  <= pend_late_q;
+            rd_zero_q  <= pend_late_q || clear_q;
           end
         end
         RdWait: begin

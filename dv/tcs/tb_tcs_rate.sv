@@ -53,14 +53,15 @@ module tb_tcs_rate;
   int resets = 0;
 
   // the count over every crossing whose L1A is before cycle setup and after the
-  // latest clear taking effect by then; a clear taken in cycle x comes from a write
-  // completing in x - 1 and acts from cycle x + 1
+  // latest clear taken by then; a clear taken in cycle x comes from a write
+  // completing in x - 1, counts crossings from cycle x + 1 and zeroes reads set
+  // up from cycle x
   function automatic longint expected(int word, int setup);
     int latest;
     longint count;
     int a;
     latest = -1;
-    foreach (clear_cycle[i]) if (clear_cycle[i] + 1 <= setup) latest = clear_cycle[i] + 1;
+    foreach (clear_cycle[i]) if (clear_cycle[i] <= setup) latest = clear_cycle[i] + 1;
     count = 0;
     a = word / 2;
     foreach (l1a_cycle[i]) begin
@@ -77,7 +78,7 @@ module tb_tcs_rate;
     last = -1;
     foreach (l1a_cycle[i]) if (l1a_cycle[i] < setup) last = l1a_cycle[i];
     foreach (clear_cycle[i]) begin
-      if (clear_cycle[i] + 1 <= setup && clear_cycle[i] + 1 > last && last >= 0) return 1;
+      if (clear_cycle[i] <= setup && clear_cycle[i] + 1 > last && last >= 0) return 1;
     end
     return 0;
   endfunction
