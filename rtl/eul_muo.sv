@@ -19,7 +19,6 @@ module eul_muo
   localparam int unsigned CandWords = 2 * MuonsPerLane;
   localparam int unsigned LastRow = NumRows - 1;
   localparam int unsigned NumPairs = NumMuoLanes * MuonsPerLane * MuonsPerLane;
-  localparam int unsigned PairW = StEtW + 1;
   localparam int unsigned TripleW = StEtW + 2;
   localparam int unsigned IsoW = StEtW + 4;
   localparam int unsigned DiffW = 8;
@@ -117,13 +116,13 @@ module eul_muo
     end
   end
 
-  // three columns per muon and row
-  logic                           pick_valid_q;
-  logic                           pick_first_q;
-  logic [NumMuons-1:0][PairW-1:0] pick_pair_q;
-  logic [NumMuons-1:0][StEtW-1:0] pick_single_q;
-  logic [NumMuons-1:0]            in_rows;
-  logic [NumMuons-1:0][      4:0] col;
+  // three columns per muon and row, added as they are picked
+  logic                             sum_valid_q;
+  logic                             sum_first_q;
+  logic [NumMuons-1:0][TripleW-1:0] sum_q;
+  logic [NumMuons-1:0][   IsoW-1:0] iso_acc_q;
+  logic [NumMuons-1:0]              in_rows;
+  logic [NumMuons-1:0][        4:0] col;
 
   always_comb begin
     for (int i = 0; i < NumMuons; i++) begin
@@ -138,63 +137,35 @@ module eul_muo
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      pick_valid_q <= 1'b0;
-      pick_first_q <= 1'b0;
+      sum_valid_q <= 1'b0;
+      sum_first_q <= 1'b0;
     end else begin
-      pick_valid_q <= st_row_i.hdr.valid;
-      pick_first_q <= st_first;
+      sum_valid_q <= st_row_i.hdr.valid;
+      sum_first_q <= st_first;
     end
   end
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NumMuons; i++) begin
       if (in_rows[i]) begin
-        pick_pair_q[i]   <= PairW'(st_row_i.st[col[i]-5'd1]) + PairW'(st_row_i.st[col[i]]);
-        pick_single_q[i] <= st_row_i.st[col[i]+5'd1];
+        sum_q[i] <= TripleW'(st_row_i.st[col[i]-5'd1]) + TripleW'(st_row_i.st[col[i]]) +
+            TripleW'(st_row_i.st[col[i]+5'd1]);
       end else begin
-        pick_pair_q[i]   <= '0;
-        pick_single_q[i] <= '0;
+        sum_q[i] <= '0;
       end
-    end
-  end
-
-  // add the three and accumulate over the rows
-  logic                             sum_valid_q;
-  logic                             sum_first_q;
-  logic [NumMuons-1:0][TripleW-1:0] sum_q;
-  logic [NumMuons-1:0][   IsoW-1:0] iso_acc_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      sum_valid_q <= 1'b0;
-      sum_first_q <= 1'b0;
-    end else begin
-      sum_valid_q <= pick_valid_q;
-      sum_first_q <= pick_first_q;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int i = 0; i < NumMuons; i++) begin
-      sum_q[i] <= TripleW'(pick_pair_q[i]) + TripleW'(pick_single_q[i]);
       if (sum_valid_q) begin
         iso_acc_q[i] <= (sum_first_q ? '0 : iso_acc_q[i]) + IsoW'(sum_q[i]);
       end
     end
   end
 
-  // pT codes and distances of the muons in neighbouring lanes, from super-tower row 9
+  // pT codes and closeness of the muons in neighbouring lanes, from super-tower row 9
   cand_t    [NumMuons-1:0]            cur;
   muo_cfg_t                           cur_cfg;
   logic                               dist_valid_q;
   logic                               dist_set_q;
   logic     [NumMuons-1:0][CodeW-1:0] code_q;
-  logic     [NumPairs-1:0][DiffW-1:0] deta_q;
-  logic     [NumPairs-1:0][DiffW-1:0] dphi_q;
-  logic     [   DiffW-1:0]            deta_max_q;
-  logic     [   DiffW-1:0]            deta_min_q;
-  logic     [   DiffW-1:0]            dphi_max_q;
-  logic     [     DiffW:0]            dphi_wrap_q;
+  logic     [NumPairs-1:0]            near_q;
   logic     [        15:0]            iso_thr_q;
 
   assign cur     = cand_q[iso_set];
@@ -225,20 +196,46 @@ module eul_muo
 
   always_ff @(posedge clk_i) begin
     if (st_last) begin
-      code_q      <= code;
-      deta_max_q  <= DiffW'(cur_cfg.dup_deta);
-      deta_min_q  <= -DiffW'(cur_cfg.dup_deta);
-      dphi_max_q  <= cur_cfg.dup_dphi;
-      dphi_wrap_q <= (DiffW + 1)'(256) - (DiffW + 1)'(cur_cfg.dup_dphi);
-      iso_thr_q   <= cur_cfg.iso_thr;
+      code_q    <= code;
+      iso_thr_q <= cur_cfg.iso_thr;
     end
   end
 
-  // closeness and code order of each pair, lower lane first
-  logic                near_valid_q;
-  logic                near_set_q;
-  logic [NumPairs-1:0] near_q;
-  logic [NumPairs-1:0] lower_wins_q;
+  // The 8-bit difference and its window compare share one stage, because the
+  // two together are shorter than one 24-bit add.
+  for (genvar lane = 0; lane < NumMuoLanes; lane++) begin : gen_near_lane
+    for (genvar jl = 0; jl < MuonsPerLane; jl++) begin : gen_near_lower
+      for (genvar ju = 0; ju < MuonsPerLane; ju++) begin : gen_near_upper
+        localparam int unsigned LoIdx = MuonsPerLane * lane + jl;
+        localparam int unsigned UpIdx = MuonsPerLane * ((lane + 1) % NumMuoLanes) + ju;
+        localparam int unsigned Pair = (lane * MuonsPerLane + jl) * MuonsPerLane + ju;
+
+        logic signed [DiffW-1:0] deta;
+        logic        [DiffW-1:0] dphi;
+        logic                    eta_near;
+        logic                    phi_near;
+
+        assign deta = DiffW'(cur[LoIdx].lo.eta) - DiffW'(cur[UpIdx].lo.eta);
+        assign dphi = cur[LoIdx].lo.phi - cur[UpIdx].lo.phi;
+        assign eta_near = (deta <= $signed(
+            DiffW'(cur_cfg.dup_deta)
+        )) && (deta >= -$signed(
+            DiffW'(cur_cfg.dup_deta)
+        ));
+        assign phi_near = (dphi <= cur_cfg.dup_dphi) ||
+            ({1'b0, dphi} >= (DiffW + 1)'(256) - (DiffW + 1)'(cur_cfg.dup_dphi));
+
+        always_ff @(posedge clk_i) begin
+          if (st_last) begin
+            near_q[Pair] <= eta_near && phi_near;
+          end
+        end
+      end
+    end
+  end
+
+  logic near_valid_q;
+  logic near_set_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -254,6 +251,7 @@ module eul_muo
   logic                 keep_valid_q;
   logic                 keep_set_q;
   logic  [NumMuons-1:0] keep_q;
+  logic  [NumMuons-1:0] iso_q;
   logic  [NumMuons-1:0] removed;
   cand_t [NumMuons-1:0] held;
 
@@ -269,28 +267,15 @@ module eul_muo
         localparam int unsigned UpIdx = MuonsPerLane * ((lane + 1) % NumMuoLanes) + ju;
         localparam int unsigned Pair = (lane * MuonsPerLane + jl) * MuonsPerLane + ju;
 
-        always_ff @(posedge clk_i) begin
-          if (st_last) begin
-            deta_q[Pair] <= DiffW'(cur[LoIdx].lo.eta) - DiffW'(cur[UpIdx].lo.eta);
-            dphi_q[Pair] <= cur[LoIdx].lo.phi - cur[UpIdx].lo.phi;
-          end
-          near_q[Pair] <= ($signed(
-              deta_q[Pair]
-          ) <= $signed(
-              deta_max_q
-          )) && ($signed(
-              deta_q[Pair]
-          ) >= $signed(
-              deta_min_q
-          )) && ((dphi_q[Pair] <= dphi_max_q) || ({1'b0, dphi_q[Pair]} >= dphi_wrap_q));
-          lower_wins_q[Pair] <= code_q[LoIdx] >= code_q[UpIdx];
-        end
+        logic lower_wins;
+
+        assign lower_wins = code_q[LoIdx] >= code_q[UpIdx];
 
         for (genvar i = 0; i < NumMuons; i++) begin : gen_remove
           if (i == LoIdx) begin : gen_lo
-            assign remove_by[i][Pair] = near_q[Pair] && held[UpIdx].lo.valid && !lower_wins_q[Pair];
+            assign remove_by[i][Pair] = near_q[Pair] && held[UpIdx].lo.valid && !lower_wins;
           end else if (i == UpIdx) begin : gen_up
-            assign remove_by[i][Pair] = near_q[Pair] && held[LoIdx].lo.valid && lower_wins_q[Pair];
+            assign remove_by[i][Pair] = near_q[Pair] && held[LoIdx].lo.valid && lower_wins;
           end else begin : gen_none
             assign remove_by[i][Pair] = 1'b0;
           end
@@ -321,35 +306,53 @@ module eul_muo
     end
   end
 
+  // the sum of row 9 is complete for this one cycle only
+  always_ff @(posedge clk_i) begin
+    if (near_valid_q) begin
+      for (int i = 0; i < NumMuons; i++) begin
+        iso_q[i] <= iso_acc_q[i] <= IsoW'(iso_thr_q);
+      end
+    end
+  end
+
   // muon set
-  cand_t [NumMuons-1:0] out_cand;
+  cand_t    [NumMuons-1:0] out_cand;
+  row_hdr_t                set_hdr_q;
+  muon_t    [NumMuons-1:0] set_mu_q;
 
   assign out_cand = cand_q[keep_set_q];
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      set_o <= '0;
+      set_hdr_q <= '0;
     end else begin
-      set_o.hdr.valid <= keep_valid_q;
+      set_hdr_q.valid <= keep_valid_q;
       if (keep_valid_q) begin
-        set_o.hdr.row <= '0;
-        set_o.hdr.tag <= set_tag_q[keep_set_q];
-        for (int i = 0; i < NumMuons; i++) begin
-          set_o.mu[i] <= '0;
-          if (keep_q[i]) begin
-            set_o.mu[i].valid   <= 1'b1;
-            set_o.mu[i].iso     <= iso_acc_q[i] <= IsoW'(iso_thr_q);
-            set_o.mu[i].code    <= code_q[i];
-            set_o.mu[i].charge  <= out_cand[i].lo.charge;
-            set_o.mu[i].quality <= out_cand[i].lo.quality;
-            set_o.mu[i].eta     <= out_cand[i].lo.eta;
-            set_o.mu[i].phi     <= out_cand[i].lo.phi;
-            set_o.mu[i].pt      <= out_cand[i].pt;
-          end
+        set_hdr_q.row <= '0;
+        set_hdr_q.tag <= set_tag_q[keep_set_q];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (keep_valid_q) begin
+      for (int i = 0; i < NumMuons; i++) begin
+        set_mu_q[i] <= '0;
+        if (keep_q[i]) begin
+          set_mu_q[i].valid   <= 1'b1;
+          set_mu_q[i].iso     <= iso_q[i];
+          set_mu_q[i].code    <= code_q[i];
+          set_mu_q[i].charge  <= out_cand[i].lo.charge;
+          set_mu_q[i].quality <= out_cand[i].lo.quality;
+          set_mu_q[i].eta     <= out_cand[i].lo.eta;
+          set_mu_q[i].phi     <= out_cand[i].lo.phi;
+          set_mu_q[i].pt      <= out_cand[i].pt;
         end
       end
     end
   end
+
+  assign set_o = '{hdr: set_hdr_q, mu: set_mu_q};
 
   // input row streams
   `EUL_ASSERT_ROWS(LnkRow, lnk_row_i.hdr.valid, lnk_row_i.hdr.row, lnk_row_i.hdr.tag)
