@@ -40,7 +40,6 @@ module eul_trk
     logic [PhiQW-1:0] phi_lo;
     logic [PhiQW-1:0] phi_hi;
     logic phi_wrap;
-    logic phi_all;
   } window_t;
 
   if (StoreDepth < StoreSlots * FrameWords) begin : g_depth_check
@@ -132,9 +131,9 @@ module eul_trk
 
   assign rd_trk = store_rdata;
 
-  // clusters and window bounds of the crossing being replayed
-  eg_cand_t [NumEgSorted-1:0] list_q;
+  // window bounds of the crossing being replayed
   window_t [NumEgSorted-1:0] win_q;
+  logic phi_all_q;
   logic [2:0] qmin_q;
   trk_cfg_t cfg_sel;
   window_t [NumEgSorted-1:0] win_d;
@@ -154,18 +153,13 @@ module eul_trk
       win_d[j].phi_lo = phi_lo[PhiQW-1:0];
       win_d[j].phi_hi = phi_hi[PhiQW-1:0];
       win_d[j].phi_wrap = phi_lo[PhiQW] | phi_hi[PhiQW];
-      win_d[j].phi_all = cfg_sel.dphi[PhiQW-1];
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      list_q <= '0;
-      win_q  <= '0;
-      qmin_q <= '0;
-    end else if (eg_list_i.valid) begin
-      list_q <= eg_list_i.eg;
-      win_q  <= win_d;
+  always_ff @(posedge clk_i) begin
+    if (eg_list_i.valid) begin
+      win_q <= win_d;
+      phi_all_q <= cfg_sel.dphi[PhiQW-1];
       qmin_q <= cfg_sel.qmin;
     end
   end
@@ -215,7 +209,7 @@ module eul_trk
             ($signed({2'b00, rd_trk[i].eta}) <= win_q[j].eta_hi);
         phi_in_lo = rd_trk[i].phi >= win_q[j].phi_lo;
         phi_in_hi = rd_trk[i].phi <= win_q[j].phi_hi;
-        phi_ok = win_q[j].phi_all |
+        phi_ok = phi_all_q |
                  (win_q[j].phi_wrap ? (phi_in_lo | phi_in_hi) : (phi_in_lo & phi_in_hi));
         w_flag_d[i][j] = trk_ok & eta_ok & phi_ok;
       end
@@ -226,16 +220,17 @@ module eul_trk
     if (!rst_ni) begin
       w_vld_q   <= 1'b0;
       w_first_q <= 1'b0;
-      w_flag_q  <= '0;
-      w_pt_q    <= '0;
     end else begin
       w_vld_q   <= row_vld_q;
       w_first_q <= row_vld_q & (row_q == row_t'(0));
-      for (int i = 0; i < NumTrkLanes; i++) begin
-        w_pt_q[i] <= rd_trk[i].pt;
-      end
-      w_flag_q <= w_flag_d;
     end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int i = 0; i < NumTrkLanes; i++) begin
+      w_pt_q[i] <= rd_trk[i].pt;
+    end
+    w_flag_q <= w_flag_d;
   end
 
   // maximum tree over the eight tracks of a row, one level per stage
@@ -247,44 +242,41 @@ module eul_trk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      m_vld_q <= '0;
+      m_vld_q   <= '0;
       m_first_q <= '0;
-      m1_q <= '0;
-      m2_q <= '0;
-      m3_q <= '0;
     end else begin
       m_vld_q   <= {m_vld_q[1:0], w_vld_q};
       m_first_q <= {m_first_q[1:0], w_first_q};
-      for (int j = 0; j < NumEgSorted; j++) begin
-        for (int p = 0; p < 4; p++) begin
-          m1_q[j][p] <=
-              key_max({w_flag_q[2*p][j], w_pt_q[2*p]}, {w_flag_q[2*p+1][j], w_pt_q[2*p+1]});
-        end
-        for (int p = 0; p < 2; p++) begin
-          m2_q[j][p] <= key_max(m1_q[j][2*p], m1_q[j][2*p+1]);
-        end
-        m3_q[j] <= key_max(m2_q[j][0], m2_q[j][1]);
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NumEgSorted; j++) begin
+      for (int p = 0; p < 4; p++) begin
+        m1_q[j][p] <= key_max({w_flag_q[2*p][j], w_pt_q[2*p]}, {w_flag_q[2*p+1][j], w_pt_q[2*p+1]});
       end
+      for (int p = 0; p < 2; p++) begin
+        m2_q[j][p] <= key_max(m1_q[j][2*p], m1_q[j][2*p+1]);
+      end
+      m3_q[j] <= key_max(m2_q[j][0], m2_q[j][1]);
     end
   end
 
   // best track over the ten rows
   key_t [NumEgSorted-1:0] best_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      best_q <= '0;
-    end else if (m_vld_q[2]) begin
+  always_ff @(posedge clk_i) begin
+    if (m_vld_q[2]) begin
       for (int j = 0; j < NumEgSorted; j++) begin
         best_q[j] <= m_first_q[2] ? m3_q[j] : key_max(best_q[j], m3_q[j]);
       end
     end
   end
 
-  // clusters are copied once the next list may overwrite them
+  // The sorter holds its list until the next one, ten cycles later, so the
+  // clusters are taken from its output in the cycle before the ratio products.
   eg_cand_t [NumEgSorted-1:0] hold_q;
   tag_t hold_tag_q;
-  tag_t tag_q;
   logic [7:0] ratio_lo_q;
   logic [7:0] ratio_hi_q;
   logic [7:0] hold_ratio_lo_q;
@@ -292,38 +284,25 @@ module eul_trk
   logic [NumEgSorted-1:0][ProdW-1:0] prod_lo_q;
   logic [NumEgSorted-1:0][ProdW-1:0] prod_hi_q;
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      tag_q <= '0;
-      ratio_lo_q <= '0;
-      ratio_hi_q <= '0;
-    end else if (eg_list_i.valid) begin
-      tag_q <= eg_list_i.tag;
+  always_ff @(posedge clk_i) begin
+    if (eg_list_i.valid) begin
       ratio_lo_q <= cfg_sel.ratio_lo;
       ratio_hi_q <= cfg_sel.ratio_hi;
     end
   end
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      hold_q <= '0;
-      hold_tag_q <= '0;
-      hold_ratio_lo_q <= '0;
-      hold_ratio_hi_q <= '0;
-    end else if (vld_q[HoldDelay-1]) begin
-      hold_q <= list_q;
-      hold_tag_q <= tag_q;
+  always_ff @(posedge clk_i) begin
+    if (vld_q[HoldDelay-1]) begin
+      hold_q <= eg_list_i.eg;
+      hold_tag_q <= eg_list_i.tag;
       hold_ratio_lo_q <= ratio_lo_q;
       hold_ratio_hi_q <= ratio_hi_q;
     end
   end
 
   // ratio bounds on the cluster ET, compared with 16 pT
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      prod_lo_q <= '0;
-      prod_hi_q <= '0;
-    end else if (vld_q[HoldDelay]) begin
+  always_ff @(posedge clk_i) begin
+    if (vld_q[HoldDelay]) begin
       for (int j = 0; j < NumEgSorted; j++) begin
         prod_lo_q[j] <= ProdW'(hold_ratio_lo_q) * ProdW'(hold_q[j].et);
         prod_hi_q[j] <= ProdW'(hold_ratio_hi_q) * ProdW'(hold_q[j].et);
@@ -349,17 +328,26 @@ module eul_trk
     end
   end
 
+  logic cat_valid_q;
+  tag_t cat_tag_q;
+  eg_obj_t [NumEgSorted-1:0] cat_q;
+
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      eg_cat_o <= '0;
+      cat_valid_q <= 1'b0;
     end else begin
-      eg_cat_o.valid <= vld_q[Latency-2];
-      if (vld_q[Latency-2]) begin
-        eg_cat_o.tag <= hold_tag_q;
-        eg_cat_o.eg  <= cat_d;
-      end
+      cat_valid_q <= vld_q[Latency-2];
     end
   end
+
+  always_ff @(posedge clk_i) begin
+    if (vld_q[Latency-2]) begin
+      cat_tag_q <= hold_tag_q;
+      cat_q <= cat_d;
+    end
+  end
+
+  assign eg_cat_o = '{valid: cat_valid_q, tag: cat_tag_q, eg: cat_q};
 
   `EUL_SINCE_RESET(settled_q, 32)
 
@@ -378,5 +366,6 @@ module eul_trk
     `EUL_ASSERT(ListSpacing, settled_q > k && eg_list_i.valid |-> !$past(eg_list_i.valid, k))
   end
   `EUL_ASSERT(ReplayRows, vld_q[0] |-> row_vld_q && row_q == row_t'(0))
+  `EUL_ASSERT(ListHeld, |vld_q[HoldDelay-1:0] |-> $stable(eg_list_i.eg) && $stable(eg_list_i.tag))
 
 endmodule
