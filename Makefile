@@ -53,16 +53,18 @@ elab:
 	@mkdir -p $(BUILD)/elab
 	TOP=$(TOP) FILELIST=$(FILELIST) ELAB_DIR=$(BUILD)/elab $(YOSYS) -q -l $(BUILD)/elab/elab.log -c syn/elab.tcl
 
-# flop count and a timing run of the synthesized netlist, outside CI
+# flop count, area and a timing run of the synthesized netlist, outside CI
 synth: $(SYN_DIR)/libs.done
 	TOP=$(TOP) FILELIST=$(FILELIST) SYN_DIR=$(SYN_DIR) MACRO_LIBS="$(MACRO_LIBS)" \
 	  $(YOSYS) -q -l $(SYN_DIR)/synth.log -c syn/synth.tcl
-	$(PYTHON) syn/flops.py $(SYN_DIR)/stat.json $(TOP) $(FLOP_LIMIT) | tee $(SYN_DIR)/flops.txt
-	SYN_DIR=$(SYN_DIR) CLOCK_PS=$(CLOCK_PS) CELL_LIBS="$(CELL_LIBS)" \
+	TOP=$(TOP) SYN_DIR=$(SYN_DIR) CLOCK_PS=$(CLOCK_PS) CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
 	  DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
 	  $(YOSYS) -q -l $(SYN_DIR)/map.log -c syn/map.tcl
 	TOP=$(TOP) SYN_DIR=$(SYN_DIR) LIBS="$(CELL_LIBS) $(MACRO_LIBS)" \
-	  $(STA) -no_init -no_splash -exit syn/sta.tcl | tee $(SYN_DIR)/timing.txt
+	  $(STA) -no_init -no_splash -exit syn/sta.tcl > $(SYN_DIR)/timing.txt
+	$(PYTHON) syn/report.py --generic $(SYN_DIR)/stat.json --mapped $(SYN_DIR)/mapped.json \
+	  --timing $(SYN_DIR)/timing_summary.txt --top $(TOP) --limit $(FLOP_LIMIT) $(CELL_LIBS) $(MACRO_LIBS) \
+	  | tee $(SYN_DIR)/report.txt
 
 $(SYN_DIR)/libs.done:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
@@ -86,3 +88,46 @@ test:
 	@echo "error: dv/tb.mk is missing, so no test runner is defined" >&2
 	@exit 1
 endif
+
+# gate-level checks of the netlist that make synth wrote, outside CI; the
+# harness sources come from dv/tb.mk above
+GLS_DIR := $(BUILD)/gls
+GLS_NETLIST := $(SYN_DIR)/netlist.v
+GLS_MACROS := $(addprefix dv/gls/,$(addsuffix .v,$(MACROS)))
+GLS_TEST ?= smoke
+GLS_SEED ?= 1
+GLS_JOBS ?= 2
+STDCELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
+STDCELL_MODELS = $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
+
+.PHONY: gls gls-reset
+
+gls: $(GLS_DIR)/Vtb
+	$(GLS_DIR)/Vtb +test=$(GLS_TEST) +seed=$(GLS_SEED) | tee $(GLS_DIR)/$(GLS_TEST).log
+	@grep -q '^PASS' $(GLS_DIR)/$(GLS_TEST).log
+
+# cell models for Verilator come from the Liberty functions of the same cells
+$(GLS_DIR)/cells.v: $(SYN_DIR)/libs.done
+	@mkdir -p $(GLS_DIR)
+	$(YOSYS) -q -l $(GLS_DIR)/cells.log \
+	  -p "$(foreach l,$(CELL_LIBS),read_liberty -ignore_miss_func $(l);) write_verilog -noattr $@"
+
+$(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS)
+	verilator --cc --build -j $(GLS_JOBS) --no-timing --x-assign unique --x-initial unique \
+	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) --prefix Vdut -Mdir $(GLS_DIR)/obj \
+	  $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS)
+
+$(GLS_DIR)/Vtb: $(GLS_DIR)/obj/Vdut__ALL.a $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC)
+	g++ $(HARNESS_CFLAGS) -I$(GLS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
+	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_MODEL_SRC) \
+	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp \
+	  $(GLS_DIR)/obj/Vdut__ALL.a -lpthread
+
+# reset from x in Icarus with the PDK cell models
+gls-reset: $(GLS_NETLIST)
+	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
+	@mkdir -p $(GLS_DIR)
+	iverilog -g2012 -s tb_reset -o $(GLS_DIR)/reset.vvp dv/gls/tb_reset.sv $(GLS_NETLIST) \
+	  $(STDCELL_MODELS) $(GLS_MACROS) 2> $(GLS_DIR)/reset_build.log || { cat $(GLS_DIR)/reset_build.log; exit 1; }
+	vvp -n $(GLS_DIR)/reset.vvp | tee $(GLS_DIR)/reset.log
+	@grep -q '^PASS gls-reset' $(GLS_DIR)/reset.log
