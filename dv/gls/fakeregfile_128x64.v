@@ -1,0 +1,34 @@
+module fakeregfile_128x64 (
+    input  wire          rclk,
+    input  wire          wclk,
+    input  wire          ren_in,
+    input  wire [6:0]   raddr_in,
+    input  wire          wen_in,
+    input  wire [6:0]   waddr_in,
+    input  wire [63:0]  wdata_in,
+    input  wire [63:0]  wmask_in,
+    output wire [63:0]  rdata_out
+);
+
+  reg [63:0] mem[0:127];
+  reg [63:0] rdata_q;
+  reg        read_q;
+
+  // a write lands after a read of the same edge, so the read sees the old word
+  always @(posedge wclk) begin
+    if (wen_in) begin
+      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
+    end
+  end
+
+  always @(posedge rclk) begin
+    read_q <= ren_in;
+    if (ren_in) begin
+      rdata_q <= mem[raddr_in];
+    end
+  end
+
+  // read data is defined only in the cycle after a read
+  assign rdata_out = read_q ? rdata_q : {64{1'bx}};
+
+endmodule
