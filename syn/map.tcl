@@ -3,7 +3,7 @@ set out $::env(SYN_DIR)
 yosys read_rtlil $out/generic.il
 
 # flops are named after the register they hold, for readable timing reports
-yosys rename -wire -suffix _reg t:$_*DFF*
+yosys rename -wire -suffix _reg {t:$_*DFF*}
 
 # the cells that the platform keeps out of the OpenROAD flow stay out here too
 set dont_use {}
