@@ -555,6 +555,46 @@ module eul_daq
       end
     end
   end
+
+  // records as seen at the ports: accepts in, last beats out
+  localparam int unsigned BeatW = $clog2(RecordBeats);
+
+  logic port_accept;
+  logic port_done;
+  logic [RecCntW-1:0] port_held_q;
+  logic [BeatW-1:0] port_beat_q;
+  logic [NumRecords-1:0][31:0] port_event_q;
+  logic [RecPtrW-1:0] port_wr_q;
+  logic [RecPtrW-1:0] port_rd_q;
+
+  assign port_accept = decision_i.valid && decision_i.accept;
+  assign port_done   = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      port_held_q <= '0;
+      port_beat_q <= '0;
+      port_wr_q   <= '0;
+      port_rd_q   <= '0;
+    end else begin
+      port_held_q <= port_held_q + RecCntW'(port_accept) - RecCntW'(port_done);
+      if (port_accept) begin
+        port_wr_q <= port_wr_q + 1'b1;
+      end
+      if (port_done) begin
+        port_rd_q <= port_rd_q + 1'b1;
+      end
+      if (m_axis_tvalid_o && m_axis_tready_i) begin
+        port_beat_q <= (port_beat_q == BeatW'(RecordBeats - 1)) ? '0 : port_beat_q + 1'b1;
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    if (port_accept) begin
+      port_event_q[port_wr_q] <= decision_i.event_num;
+    end
+  end
 `endif
 
   `EUL_ASSERT(AxiHoldWhileStalled,
@@ -593,5 +633,15 @@ module eul_daq
   `EUL_ASSERT(BufferRoom, rd_valid_q && !buf_pop |-> buf_cnt_q < 2'(BufWords))
   `EUL_ASSERT(SlotFreeOnce, rd_done |-> !free_q[rec_q[rec_rd_q]])
   `EUL_ASSERT(RecordLastBeat, m_axis_tvalid_o && m_axis_tlast_o |-> held_q != '0)
+
+  // every accept leaves as one record, in order, and busy follows the records held
+  `EUL_ASSERT(RecordsMatchAccepts, records_o == 4'(port_held_q))
+  `EUL_ASSERT(BusyAtSixHeld, busy_o == (port_held_q >= RecCntW'(BusyRecords)))
+  `EUL_ASSERT(StreamOnlyWithRecord, m_axis_tvalid_o |-> port_held_q != '0)
+  `EUL_ASSERT(LastOnFinalBeat,
+              m_axis_tvalid_o |-> m_axis_tlast_o == (port_beat_q == BeatW'(RecordBeats - 1)))
+  `EUL_ASSERT(
+      RecordInOrder,
+      m_axis_tvalid_o && port_beat_q == '0 |-> m_axis_tdata_o[63:32] == port_event_q[port_rd_q])
 
 endmodule
