@@ -151,6 +151,41 @@ module eul_tcs_rules
     end
   end
 
+`ifndef SYNTHESIS
+  // accepts of the latest decided crossings, bit j for the crossing j + 1 back
+  logic [HistoryDepth-1:0] accept_hist_q;
+  logic prepared_q;
+  tcs_cfg_t check_cfg_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      accept_hist_q <= '0;
+      prepared_q <= 1'b0;
+      check_cfg_q <= '0;
+    end else begin
+      prepared_q <= prepare_i;
+      if (push_i) begin
+        accept_hist_q <= {accept_hist_q[HistoryDepth-2:0], accept_i};
+      end
+      if (prepared_q) begin
+        check_cfg_q <= cfg_i[bank_i];
+      end
+    end
+  end
+
+  function automatic logic [HistoryDepth-1:0] window_mask(logic [WindowW-1:0] window);
+    window_mask = (HistoryDepth'(1) << (32'(window) - 1)) - 1'b1;
+  endfunction
+`endif
+
+  // an accept never makes k accepts in any w crossings
+  for (genvar r = 0; r < NumRules; r++) begin : gen_rule_check
+    `EUL_ASSERT(RuleKept,
+                push_i && accept_i && check_cfg_q.rule[r].window != '0 |-> $countones(
+                    accept_hist_q & window_mask(check_cfg_q.rule[r].window)
+                ) < 32'(check_cfg_q.rule[r].count))
+  end
+
   `EUL_ASSERT(NoPushDuringCheck, push_i |-> ~|step_q[NumSteps-2:0])
   `EUL_ASSERT(PrepareSpacing, prepare_i |=> !prepare_i [* NumSteps])
 
