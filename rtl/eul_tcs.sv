@@ -357,4 +357,55 @@ module eul_tcs
   `EUL_ASSERT(RingNotOverrun,
               started_q |-> ring_ptr_t'(ring_wr_q - ring_rd_q) <= ring_ptr_t'(InFlight))
 
+`ifndef SYNTHESIS
+  // swap requests seen two cycles back, and the bank they lead to
+  logic swap_seen_q;
+  logic swap_armed_q;
+  logic expect_bank_q;
+  logic swap_due;
+
+  assign swap_due = xing_o.start && xing_o.tag.first && swap_armed_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      swap_seen_q   <= 1'b0;
+      swap_armed_q  <= 1'b0;
+      expect_bank_q <= 1'b0;
+    end else begin
+      swap_seen_q   <= swap_req_i;
+      swap_armed_q  <= (swap_armed_q && !swap_due) || swap_seen_q;
+      expect_bank_q <= expect_bank_q ^ swap_due;
+    end
+  end
+
+  // crossings that want an accept, from the algorithm result of their own tag
+  logic want_q;
+  logic dead_seen_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      want_q      <= 1'b0;
+      dead_seen_q <= 1'b0;
+    end else begin
+      if (algo_i.valid) begin
+        want_q <= algo_i.final_or && algo_i.tag.trig_en;
+      end else if (l1a_valid_o) begin
+        want_q <= 1'b0;
+      end
+      dead_seen_q <= l1a_valid_o && want_q && !l1a_accept_o;
+    end
+  end
+`endif
+
+  // the bank changes only at a marker crossing, and at the first one after a request
+  `EUL_ASSERT(SwapAtMarker, xing_o.start |-> xing_o.tag.bank == (expect_bank_q ^ swap_due))
+  `EUL_ASSERT(AcceptOnlyWanted, l1a_accept_o |-> want_q)
+
+  // counters wrap at 32 bits, and a clear meeting an increment may keep it or not
+  `EUL_ASSERT(EventCount, $past(cnt_clear_i) ? status_o.event_cnt <= 32'($past(l1a_accept_o)
+              ) : status_o.event_cnt == $past(status_o.event_cnt) + 32'($past(l1a_accept_o)))
+  `EUL_ASSERT(DeadCount, $past(cnt_clear_i)
+              ? status_o.dead_cnt <= 32'(dead_seen_q) : status_o.dead_cnt == $past
+              (status_o.dead_cnt) + 32'(dead_seen_q))
+
 endmodule
