@@ -447,6 +447,84 @@ module eul_lnk_lane
           err_cnt: err_cnt_q
       };
 
+`ifndef SYNTHESIS
+  // words at the pins and the timebase, kept long enough to check a read and a lock
+  localparam int unsigned PinDepth = LaneBufDepth;
+  localparam int unsigned LockDelay = FrameWords + 1;
+  localparam int unsigned TimeDepth = LockDelay - 2;
+
+  lane_word_t [PinDepth-1:0] pin_word_q;
+  logic [LockDelay-1:0] pin_valid_q;
+  logic [TimeDepth-1:0][PhaseW-1:0] hist_phase_q;
+  xnum_t [TimeDepth-1:0] hist_xnum_q;
+  logic [TimeDepth-1:0] hist_valid_q;
+  logic [1:0][3:0] read_skew_q;
+  logic took_q;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_word_q <= '0;
+      pin_valid_q <= '0;
+      hist_phase_q <= '0;
+      hist_xnum_q <= '0;
+      hist_valid_q <= '0;
+      read_skew_q <= '0;
+      took_q <= 1'b0;
+    end else begin
+      pin_word_q <= {pin_word_q[PinDepth-2:0], data_i};
+      pin_valid_q <= {pin_valid_q[LockDelay-2:0], valid_i};
+      hist_phase_q <= {hist_phase_q[TimeDepth-2:0], time_i.phase};
+      hist_xnum_q <= {hist_xnum_q[TimeDepth-2:0], time_i.xing[0].tag.xnum};
+      hist_valid_q <= {hist_valid_q[TimeDepth-2:0], time_i.xing[0].valid};
+      read_skew_q <= {read_skew_q[0], skew_q};
+      took_q <= part_now;
+    end
+  end
+
+  // the ten words ending two cycles back form a frame that passes the lock rules
+  // with the skew now held
+  function automatic logic frame_passes();
+    logic [15:0] crc;
+    logic [SideW*FrameWords-1:0] side;
+    logic [PhaseW-1:0] phase;
+    xnum_t xnum;
+    xnum_t sent_xnum;
+    logic [4:0] skew;
+    logic [4:0] late_skew;
+    lane_word_t word;
+    crc = CrcInit;
+    for (int k = 0; k < FrameWords; k++) begin
+      word = pin_word_q[FrameWords-k];
+      side[SideW*k+:SideW] = word[PayloadW+:SideW];
+      for (int j = 0; j < SideW; j++) begin
+        if (SideW * k + j >= SideCrcLsb) begin
+          word[PayloadW+j] = 1'b0;
+        end
+      end
+      for (int i = LaneWordW - 1; i >= 0; i--) begin
+        crc = {crc[14:0], 1'b0} ^ ((crc[15] ^ word[i]) ? CrcPoly : 16'h0000);
+      end
+    end
+    phase = hist_phase_q[TimeDepth-1];
+    xnum = hist_xnum_q[TimeDepth-1];
+    sent_xnum = side[SideXnumLsb+:XnumW];
+    late_skew = 5'(phase) + 5'(CyclesPerXing);
+    skew = (sent_xnum == xnum) ? 5'(phase) : late_skew;
+    return (&pin_valid_q[FrameWords:1]) && side[SideStartBit] && hist_valid_q[TimeDepth-1] &&
+        (crc == side[SideCrcLsb+:16]) &&
+        ((sent_xnum == xnum) || (sent_xnum == xnum - 1'b1 && late_skew <= 5'(MaxSkew))) &&
+        (5'(skew_q) == skew);
+  endfunction
+`endif
+
+  // the buffer returns each word of a lane taking part, in order, at the read of its skew
+  `EUL_ASSERT(BufferReturnsWords,
+              took_q |-> payload_o == pin_word_q[4'(PinDepth-1)-read_skew_q[1]][PayloadW-1:0])
+  `EUL_ASSERT(LockOnPassingFrame, $rose(locked_o) |-> frame_passes())
+  `EUL_ASSERT(ErrCountSaturates, status_o.err_cnt == ($past(cnt_clear_i) ? '0 : $past
+              (status_o.err_cnt) + LaneErrCntW'($past(err_o) && $past(status_o.err_cnt)
+              != ErrCntMax)))
+
   `EUL_ASSERT(SkewInRange, locked_q |-> skew_q <= 4'(MaxSkew))
   `EUL_ASSERT(TentativeOnlyInHunt, tentative_q |-> !locked_q && busy_q && idx_q == 4'd1)
   `EUL_ASSERT(LockedFramesRun, locked_q |-> busy_q)
