@@ -438,4 +438,85 @@ module eul_csr
   `EUL_ASSERT(NoTableReqWhilePending, cal_tbl_req_o.req || gdl_tbl_req_o.req |-> !swap_pend)
   `EUL_ASSERT(CopyAfterApply, copy_o |-> swap_state_q == SwapCopy)
 
+`ifndef SYNTHESIS
+  // a swap as seen at the pins: pending from an accepted SWAP write until both
+  // table copies report done
+  localparam int unsigned AgeW = 8;
+  localparam logic [AgeW-1:0] CopyEarliest = AgeW'(L1aLatency - CyclesPerXing - 1);
+  localparam logic [AgeW-1:0] ClearLatest = AgeW'(L1aLatency + 50 - 1);
+
+  logic pin_complete;
+  logic pin_swap_write;
+  logic pin_protected;
+  logic pin_pend_q;
+  logic pin_applied_q;
+  logic [AgeW-1:0] pin_age_q;
+  logic copying;
+  logic copying_q;
+  logic cal_seen_q;
+  logic gdl_seen_q;
+  logic cal_seen;
+  logic gdl_seen;
+  logic setup_err_q;
+  logic setup_status_q;
+  logic setup_pend_q;
+
+  assign pin_complete = psel_i && penable_i && pready_o;
+  assign pin_swap_write = pin_complete && pwrite_i && paddr_i[15:2] == 14'(AddrCtrl >> 2) &&
+      pstrb_i[0] && pwdata_i[0] && !pslverr_o && !pin_pend_q;
+  assign pin_protected = (paddr_i[15:12] == PageShadow && pwrite_i) || paddr_i[15:14] == 2'b01;
+  assign copying = copying_q || copy_o;
+  assign cal_seen = cal_seen_q || (copying && cal_copy_done_i);
+  assign gdl_seen = gdl_seen_q || (copying && gdl_copy_done_i);
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      pin_pend_q <= 1'b0;
+      pin_applied_q <= 1'b0;
+      pin_age_q <= '0;
+      copying_q <= 1'b0;
+      cal_seen_q <= 1'b0;
+      gdl_seen_q <= 1'b0;
+      setup_err_q <= 1'b0;
+      setup_status_q <= 1'b0;
+      setup_pend_q <= 1'b0;
+    end else begin
+      if (pin_swap_write) begin
+        pin_pend_q <= 1'b1;
+        pin_applied_q <= 1'b0;
+      end else if (cal_seen && gdl_seen) begin
+        pin_pend_q <= 1'b0;
+      end
+      if (tcs_status_i.swap_applied) begin
+        pin_applied_q <= 1'b1;
+        pin_age_q <= AgeW'(1);
+      end else if (pin_age_q != '1) begin
+        pin_age_q <= pin_age_q + 1'b1;
+      end
+      if (cal_seen && gdl_seen) begin
+        copying_q  <= 1'b0;
+        cal_seen_q <= 1'b0;
+        gdl_seen_q <= 1'b0;
+      end else begin
+        copying_q  <= copying;
+        cal_seen_q <= cal_seen;
+        gdl_seen_q <= gdl_seen;
+      end
+      if (psel_i && !penable_i) begin
+        setup_err_q <= pin_pend_q && pin_protected;
+        setup_status_q <= !pwrite_i && paddr_i == ApbAddrW'(AddrStatus);
+        setup_pend_q <= pin_pend_q;
+      end
+    end
+  end
+`endif
+
+  // shadow writes and table accesses fail over the whole pending window,
+  // which STATUS shows, and the copy waits for the last crossing of the old bank
+  `EUL_ASSERT(ErrorWhilePending, pin_complete && setup_err_q |-> pslverr_o)
+  `EUL_ASSERT(StatusShowsPending,
+              pin_complete && setup_status_q && !pslverr_o |-> prdata_o[1] == setup_pend_q)
+  `EUL_ASSERT(CopyAfterOldBank, copy_o |-> pin_pend_q && pin_applied_q && pin_age_q >= CopyEarliest)
+  `EUL_ASSERT(SwapClearsInTime, pin_pend_q && pin_applied_q |-> pin_age_q < ClearLatest)
+
 endmodule
