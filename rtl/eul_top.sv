@@ -312,4 +312,75 @@ module eul_top
       .records_i      (records)
   );
 
+`ifndef SYNTHESIS
+  // crossing grid from the first strobe after the internal reset
+  localparam int unsigned PhaseW = $clog2(CyclesPerXing);
+  localparam int unsigned ApbAgeW = 6;
+  localparam int unsigned ApbMaxWait = 32;
+
+  logic pin_started_q;
+  logic [PhaseW-1:0] pin_phase_q;
+  logic pin_start;
+  logic [L1aLatency-1:0] pin_start_hist_q;
+  logic [ApbAgeW-1:0] apb_age_q;
+
+  // Flops take the reset level only at the first clock edge in simulation,
+  // so the check waits for that edge. This flag exists only in simulation and
+  // relies on its initial value.
+  /* verilator lint_off PROCASSINIT */
+  logic edge_seen_q = 1'b0;
+  /* verilator lint_on PROCASSINIT */
+
+  always @(posedge clk_i) begin
+    edge_seen_q <= 1'b1;
+  end
+
+  assign pin_start = pin_started_q ? (pin_phase_q == '0) : strobe_i;
+
+  always_ff @(posedge clk_i or negedge rst_n) begin
+    if (!rst_n) begin
+      pin_started_q <= 1'b0;
+      pin_phase_q <= '0;
+      pin_start_hist_q <= '0;
+      apb_age_q <= '0;
+    end else begin
+      if (pin_start) begin
+        pin_started_q <= 1'b1;
+        pin_phase_q   <= PhaseW'(1);
+      end else if (pin_started_q) begin
+        pin_phase_q <= (pin_phase_q == PhaseW'(CyclesPerXing - 1)) ? '0 : pin_phase_q + 1'b1;
+      end
+      pin_start_hist_q <= {pin_start_hist_q[L1aLatency-2:0], pin_start};
+      if (psel_i && !penable_i) begin
+        apb_age_q <= ApbAgeW'(1);
+      end else if (psel_i && penable_i && !pready_o && apb_age_q != '1) begin
+        apb_age_q <= apb_age_q + 1'b1;
+      end
+    end
+  end
+`endif
+
+  // one decision per crossing on the strobe grid, at the fixed latency
+  `EUL_ASSERT(XingOnStrobeGrid, $past(rst_n) |-> xing.start == $past(pin_start), clk_i, rst_n)
+  `EUL_ASSERT(L1aAtLatency, l1a_valid_o == pin_start_hist_q[L1aLatency-1], clk_i, rst_n)
+
+  // outputs quiet while the internal reset is asserted
+  `EUL_ASSERT(QuietInReset,
+              edge_seen_q && !rst_n |-> !l1a_valid_o && !m_axis_tvalid_o && !pready_o, clk_i, 1'b1)
+
+  // stream master
+  `EUL_ASSERT(AxisHeld, m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable
+                        (m_axis_tdata_o) && $stable(m_axis_tlast_o), clk_i, rst_n)
+
+  // apb completer, and the requester ending each access with a new setup or idle
+  `EUL_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i, clk_i, rst_n)
+  `EUL_ASSERT(
+      ApbRegisterNoWait,
+      psel_i && penable_i && apb_age_q == ApbAgeW'(1) && paddr_i[15:14] != 2'b01 |-> pready_o,
+      clk_i, rst_n)
+  `EUL_ASSERT(ApbTableWithin32,
+              psel_i && penable_i && !pready_o |-> apb_age_q < ApbAgeW'(ApbMaxWait), clk_i, rst_n)
+  `EUL_ASSERT(ApbErrorReadsZero, pready_o && pslverr_o |-> prdata_o == '0, clk_i, rst_n)
+  `EUL_ASSERT(ApbNewSetupAfterEnd, psel_i && penable_i && pready_o |=> !penable_i, clk_i, rst_n)
+
 endmodule
