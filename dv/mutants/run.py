@@ -340,7 +340,9 @@ def main():
 
     results = {}
     with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        futures = {pool.submit(run_mutant, args, harness, row, base): row for row in active}
+        # proofs take longest, so they start first
+        ordered = sorted(active, key=lambda r: not r["note"].startswith("eqy "))
+        futures = {pool.submit(run_mutant, args, harness, row, base): row for row in ordered}
         for future in concurrent.futures.as_completed(futures):
             row = futures[future]
             try:
