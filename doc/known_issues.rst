@@ -76,9 +76,19 @@ Verification gaps
 Sign-off runs not yet in place
 ------------------------------
 
-* ``make formal`` and ``make mutants`` do not exist yet. Deliberate test
-  bugs were applied by hand to copies of several units and of the model
-  during development, but no RTL mutant table is committed.
+* ``make formal`` does not exist yet.
+* ``make mutants`` is not yet called by ``.ci/run``. Its last full run took
+  1,745 s with ``MUTANT_JOBS=2`` on a shared machine, which is more
+  than its share of a half-hour CI run (``doc/mutants.rst``).
+* Two mutants are waived as equivalent without a proof, because each one
+  rests on the timing between two units: ``m09`` (reset value of
+  ``done_set_q`` in ``eul_muo``) and ``m14`` (load condition of the
+  algorithm result in ``eul_tcs``). A change of that timing can make either
+  one visible.
+* The top-level builds of ``make mutants`` verilate each unit as a
+  hierarchical block, while ``make test`` builds ``eul_top`` flat. The
+  unmutated hierarchical build must pass every named test before any mutant
+  is judged, but the two builds are not otherwise compared.
 * ``make coverage`` runs outside CI. ``eul_cal`` reports 88.9% of its
   branches against the 90% target, because Verilator records zero for an
   ``if`` arm that ends in ``return`` (two arms that run millions of times).

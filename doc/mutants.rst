@@ -1,0 +1,409 @@
+Mutants
+=======
+
+A mutant is a deliberate test bug: one line of the RTL is changed on a copy
+of ``rtl/`` under ``build/mutants/<id>/``, the copy is built, and the test
+named for that line is run against it. The product sources are never
+changed, and no mutant is selectable by a switch, define or parameter of the
+design. A mutant is killed when its test fails. The test's own checks, an
+assertion and the cycle watchdog of the testbench all count. A build error,
+a wall-clock time-out, a line that is gone or a test that already fails on
+the unmutated copy never counts as a kill.
+
+The requirements ask for 30 one-line faults on lines drawn once with
+``shuf`` across the units, half of them in control logic. Every survivor
+gets a new test or a proof of equivalence with ``eqy`` or ``mcy``, and at
+most two may be waived, each with its reason.
+
+Drawing
+-------
+
+``dv/mutants/draw.py`` lists the logic lines of the units' files in
+``rtl/eul.f`` (``eul_lnk`` to ``eul_csr``), shuffles the list once with
+``shuf`` fed a fixed random source built from the seed, and walks the
+shuffled list. A line is taken while its class still has room (15 control
+and 15 data lines) and its unit has fewer than its share. The first pass
+gives each unit up to two lines and the second fills the rest with at most
+three per unit. The seed and the commit drawn from are written at the head
+of the table, so the draw can be repeated.
+
+The following lines are never drawn: comments, declarations, port lists and
+instance connections, packages, the shared wrappers and ``eul_top``, code
+inside ```ifndef SYNTHESIS``, assertion macros, elaboration checks of
+parameters, generate loops and the reset condition ``if (!rst_ni)``. A line
+is drawn only if at least one operator applies to it.
+
+A line is control when a name it assigns (or, for a condition or a
+continued expression, a name it reads) contains one of the control words of
+the script, such as ``valid``, ``ready``, ``state``, ``ptr``, ``cnt``,
+``en``, ``start``, ``phase``, ``busy``, ``pend``, ``row``, ``tag``,
+``lock`` or ``err``. Every other line is data. The class is decided by names
+only, so a few lines sit on the border (a lock compare on ``prev_d`` is
+counted as data).
+
+Operators
+---------
+
+Each row's fault is picked from a fixed list. Row ``n`` tries the operator
+at position ``(n - 1) mod 5`` first and then the next ones in order, and
+takes the first that applies to its line. Each operator changes the first
+place on the line where it applies.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Operator
+     - Change
+   * - ``invert``
+     - an ``if`` condition or a ``?:`` select is negated, else ``==`` and
+       ``!=`` are exchanged, else a ``!`` is removed
+   * - ``swap``
+     - the operands of ``<``, ``<=``, ``>`` or ``>=`` are exchanged
+   * - ``off_by_one``
+     - a decimal constant, sized or not, outside a select, a width or a
+       replication count is increased by one
+   * - ``drop``
+     - the right operand of ``&&``, ``||``, ``&``, ``|``, ``^``, ``+`` or
+       ``-`` is removed, outside selects
+   * - ``wrong_bit``
+     - ``1'b0`` and ``1'b1`` are exchanged, else a constant bit select
+       ``[k]`` becomes ``[k ^ 1]``
+
+The table
+---------
+
+``dv/mutants/table.tsv`` holds one row per mutant, with tab-separated
+columns. It was committed before any mutant was run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 20 80
+
+   * - Column
+     - Contents
+   * - ``id``
+     - ``m01`` onwards, never reused
+   * - ``file``, ``line``
+     - the source file and the line number at the draw
+   * - ``old``, ``new``
+     - the text of the line without its comment, before and after the fault
+   * - ``operator``, ``class``
+     - as above
+   * - ``test``
+     - the test that must catch the fault, as ``name/seed``
+   * - ``note``
+     - ``removed: build error`` or ``removed: line gone`` for a row that has
+       left, ``waived:`` with the reason, ``eqy <module>:`` with the reason
+       for a mutant proved equivalent, or a plain remark such as the test
+       that a mutant first survived
+
+A row leaves the set of mutants only if it does not build or its line is
+gone, and it stays in the file with a ``removed:`` note that says which. A
+later draw only adds rows. ``draw.py --add N`` appends ``N`` rows with new
+ids, drawn from the current RTL with the same rules, and skips every line
+whose text is already in the table. Its seed and commit are added to the
+head of the table.
+
+Running
+-------
+
+``make mutants`` runs ``dv/mutants/run.py``. It first builds an unmutated
+copy for each kind of test in the table and runs every named test on it. A
+test that fails there leaves its mutants not run. Then every mutant is run
+in its own copy, ``MUTANT_JOBS`` at a time (2 unless given).
+
+To apply a fault, the runner looks for the old text on the recorded line. If
+the line has moved, the old text must occur on exactly one line of the file.
+Otherwise the mutant is reported as ``line gone`` and is not run.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 25 75
+
+   * - Test
+     - Build and run
+   * - ``srt``, ``egc``, ``gdl``
+     - the unit testbench, built by the rules of its ``.mk`` file in the copy
+       and run with ``make test-<unit> <UNIT>_SEED=<seed>``
+   * - any other name
+     - the top-level testbench, ``Vtb +test=NAME +seed=N``, linked with a
+       build of ``eul_top`` in the copy
+   * - note ``eqy <module>: ...``
+     - ``eqy`` with the ``sat`` strategy at depth 10, the module of
+       ``rtl/`` as gold and the mutated copy as gate, both read through
+       slang with ``SYNTHESIS`` defined
+
+The top-level build verilates each unit as a hierarchical block, so a
+mutant changes the sources of its own unit only. The compiler runs through
+``ccache`` (cache in ``build/ccache``), which serves every object of the
+other units and of the testbench from the cache. Each build uses one
+compile job. The testbench objects are compiled once per run.
+
+``MUTANT_TIMEOUT`` limits one test run (900 s unless given), and a proof has
+3,600 s. The runner prints one line per mutant and closes with the counts of
+killed, equivalent, survived and waived mutants and of any other outcome.
+``make mutants`` fails if a mutant survives that is not waived, if any row
+ends in another outcome (build error, time-out, line gone, failed proof, not
+run), or if more than two rows are waived. It needs ``verilator``,
+``ccache``, ``g++``, ``make`` and ``eqy`` on the path.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 40 60
+
+   * - File
+     - Contents
+   * - ``build/mutants/base/<kind>/``
+     - the unmutated copy, its build and its test logs
+   * - ``build/mutants/<id>/run.log``
+     - build and test or proof output of one mutant
+   * - ``build/mutants/<id>/rtl/``
+     - the mutated copy of the sources
+
+Results
+-------
+
+The table holds one draw (seed 1, 30 rows). Every unit has two or three
+rows, 15 in control and 15 in data lines. The first run killed 24 mutants
+with the tests named at the draw. The six survivors were resolved as
+follows.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 40 52
+
+   * - Id
+     - Fault
+     - Resolution
+   * - ``m07``
+     - lower phi bound of the track window in ``eul_trk`` one quarter unit
+       high
+     - new test ``trk_window_edges``, a track on the last position inside
+       or the first outside each bound of the window and on the quality
+       limit
+   * - ``m09``
+     - reset value of ``done_set_q`` in ``eul_muo`` set to 1
+     - waived, see the table note
+   * - ``m14``
+     - ``eul_tcs`` loads the algorithm result in every cycle without a valid
+       result instead of the cycle with one
+     - waived, see the table note
+   * - ``m16``
+     - ``+ NumStCols`` dropped from the column wrap of ``eul_jet``
+     - proved equivalent by ``eqy``, because the operands are unsigned and
+       ``NumStCols`` is a power of two
+   * - ``m19``
+     - lane lock, error and mask words of ``eul_csr`` never filled
+     - new test ``csr_lane_words``, which reads all three words of each
+       after a fault on one lane of each word (``lane_errors`` and ``smoke``
+       read them too, but neither was the named test)
+   * - ``m23``
+     - ``eul_tcs_rules`` loads the rules of a crossing's bank one cycle late,
+       so rule 0 reads its history with the previous crossing's window
+     - new test ``rule_swap``, which changes the window and count of rule 0
+       at every swap while every crossing asks for an accept
+
+The three new tests are in ``dv/tb/tests_mutants.cpp`` and in the
+regression list. Each pass on the unmutated design and fails on its mutant.
+The waived mutants rest on the timing between two units, which ``eqy`` on one
+unit cannot see, so neither is proved.
+
+The last run of ``make mutants`` with ``MUTANT_JOBS=2`` ended with 27
+killed, 1 equivalent, 0 survived and 2 waived, in 1,745 s of wall time on a
+shared eight-core machine whose load average stayed above 20. The proof of
+``m16`` alone took 633 s of it, in one of the two slots. A top-level
+mutant took 100 to 145 s, of which about 45 s is the verilation of the 14
+hierarchical blocks and the top that every mutant repeats. A unit testbench
+mutant took 7 to 30 s.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 14 12 14 28 24
+
+   * - Id
+     - Unit
+     - Class
+     - Operator
+     - Test
+     - Result
+   * - ``m01``
+     - ``eul_srt``
+     - control
+     - ``drop``
+     - ``srt/1``
+     - killed
+   * - ``m02``
+     - ``eul_cal``
+     - data
+     - ``wrong_bit``
+     - ``cal_tables/1``
+     - killed
+   * - ``m03``
+     - ``eul_sum``
+     - control
+     - ``invert``
+     - ``jets/1``
+     - killed
+   * - ``m04``
+     - ``eul_srt``
+     - control
+     - ``invert``
+     - ``srt/1``
+     - killed
+   * - ``m05``
+     - ``eul_cal``
+     - data
+     - ``swap``
+     - ``cal_tables/1``
+     - killed
+   * - ``m06``
+     - ``eul_muo``
+     - data
+     - ``drop``
+     - ``muons/1``
+     - killed
+   * - ``m07``
+     - ``eul_trk``
+     - data
+     - ``off_by_one``
+     - ``trk_window_edges/1``
+     - killed (survived ``eg_corners/1`` first)
+   * - ``m08``
+     - ``eul_egc``
+     - data
+     - ``drop``
+     - ``egc/1``
+     - killed
+   * - ``m09``
+     - ``eul_muo``
+     - control
+     - ``wrong_bit``
+     - ``muons/1``
+     - waived
+   * - ``m10``
+     - ``eul_lnk``
+     - control
+     - ``invert``
+     - ``lane_errors/1``
+     - killed
+   * - ``m11``
+     - ``eul_egc``
+     - data
+     - ``drop``
+     - ``egc/1``
+     - killed
+   * - ``m12``
+     - ``eul_lnk``
+     - data
+     - ``swap``
+     - ``skew_sweep/1``
+     - killed
+   * - ``m13``
+     - ``eul_gdl``
+     - control
+     - ``invert``
+     - ``gdl/1``
+     - killed
+   * - ``m14``
+     - ``eul_tcs``
+     - control
+     - ``invert``
+     - ``menus/1``
+     - waived
+   * - ``m15``
+     - ``eul_daq``
+     - control
+     - ``invert``
+     - ``daq/1``
+     - killed
+   * - ``m16``
+     - ``eul_jet``
+     - data
+     - ``drop``
+     - ``eqy`` on ``eul_jet``
+     - equivalent
+   * - ``m17``
+     - ``eul_jet``
+     - data
+     - ``swap``
+     - ``jets/1``
+     - killed
+   * - ``m18``
+     - ``eul_csr``
+     - control
+     - ``invert``
+     - ``swap/1``
+     - killed
+   * - ``m19``
+     - ``eul_csr``
+     - data
+     - ``swap``
+     - ``csr_lane_words/1``
+     - killed (survived ``swap/1`` first)
+   * - ``m20``
+     - ``eul_sum``
+     - control
+     - ``invert``
+     - ``jets/1``
+     - killed
+   * - ``m21``
+     - ``eul_trk``
+     - data
+     - ``drop``
+     - ``eg_corners/1``
+     - killed
+   * - ``m22``
+     - ``eul_gdl``
+     - control
+     - ``wrong_bit``
+     - ``gdl/1``
+     - killed
+   * - ``m23``
+     - ``eul_tcs``
+     - control
+     - ``wrong_bit``
+     - ``rule_swap/1``
+     - killed (survived ``menus/1`` first)
+   * - ``m24``
+     - ``eul_daq``
+     - control
+     - ``invert``
+     - ``daq/1``
+     - killed
+   * - ``m25``
+     - ``eul_muo``
+     - control
+     - ``invert``
+     - ``muons/1``
+     - killed
+   * - ``m26``
+     - ``eul_egc``
+     - data
+     - ``drop``
+     - ``egc/1``
+     - killed
+   * - ``m27``
+     - ``eul_lnk``
+     - control
+     - ``drop``
+     - ``lane_errors/1``
+     - killed
+   * - ``m28``
+     - ``eul_jet``
+     - data
+     - ``swap``
+     - ``jets/1``
+     - killed
+   * - ``m29``
+     - ``eul_srt``
+     - data
+     - ``drop``
+     - ``srt/1``
+     - killed
+   * - ``m30``
+     - ``eul_trk``
+     - data
+     - ``invert``
+     - ``eg_corners/1``
+     - killed
