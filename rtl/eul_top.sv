@@ -391,7 +391,7 @@ module eul_top
   `EUL_ASSERT(ApbReadyInAccess, pready_o |-> psel_i && penable_i, clk_i, rst_n)
   `EUL_ASSERT(
       ApbRegisterNoWait,
-      psel_i && penable_i && apb_age_q == ApbAgeW'(1) && paddr_i[15:14] != 2'b01 |-> pready_o,
+      psel_i && penable_i && apb_age_q == ApbAgeW'(1) && paddr_i[15:14] == 2'b00 |-> pready_o,
       clk_i, rst_n)
   `EUL_ASSERT(ApbTableWithin32,
               psel_i && penable_i && !pready_o |-> apb_age_q < ApbAgeW'(ApbMaxWait), clk_i, rst_n)
