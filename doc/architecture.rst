@@ -306,5 +306,10 @@ One C++ model of the chip, written from the interface specification, steps
 with exactly the pins the design samples and predicts every decision, record
 and register response. A Verilator harness drives the 76 lanes from seeded
 generators, applies skew, lane errors and backpressure, and compares every
-decision and record with the model. ``eul_srt`` and ``eul_egc`` have
-testbenches of their own.
+decision and record with the model. ``eul_srt``, ``eul_egc`` and
+``eul_gdl`` have testbenches of their own. The ``eul_gdl`` testbench
+computes every condition, pairs included, with its own reference written
+from the specification, and runs directed pair scenarios: windows at their
+minimum, maximum and one step outside, the phi seam, a passing fifth entry,
+equal-ET leaders, same-list and cross-list pairs with the lists in either
+order, and a saturated mass.
