@@ -43,7 +43,10 @@ Targets not yet met or not yet measured
   and the active bank's eight rows must be read in eight of the ten cycles
   of every crossing, with the other two left for APB. A tile that held more
   than eight rows of each bank could not deliver them in time, so fuller
-  tiles would need fewer and wider rows, and therefore more tiles.
+  tiles would need fewer and wider rows, and therefore more tiles. The
+  algorithm rows would fit into the free rows of the condition tiles as two
+  rows of 2,944 bits per bank, but reading them would take the two cycles
+  that APB accesses need.
 * The pair lanes of ``eul_gdl`` hold two 16x14 multiplies side by side in
   one stage and a 30-bit add with a saturating select in another. Their
   timing, and that of the 32-bit window compares behind a six-way select in
