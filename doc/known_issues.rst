@@ -47,9 +47,8 @@ Targets not yet met or not yet measured
   algorithm rows would fit into the free rows of the condition tiles as two
   rows of 2,944 bits per bank, but reading them would take the two cycles
   that APB accesses need.
-* The pair lanes of ``eul_gdl`` hold two 16x14 multiplies side by side in
-  one stage and a 30-bit add with a saturating select in another. Their
-  timing, and that of the 32-bit window compares behind a six-way select in
+* The pair lanes of ``eul_gdl`` hold a 30-bit add with a saturating select
+  in their last stage. Their timing, and that of the 32-bit window compares behind a six-way select in
   the condition engines, is argued, not measured, because ``eul_gdl`` has
   not been through the OpenROAD flow.
 

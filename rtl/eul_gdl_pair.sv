@@ -26,8 +26,9 @@ module eul_gdl_pair
   localparam int unsigned LastSlot = PairSlots - 1;
 
   // cycles after the strobe: slot k of every lane is selected in PairStart + k,
-  // and the last slot leaves the multiplier in time for the load at TVector
-  localparam int unsigned PairLatency = 4;
+  // and the kinematics load once the last slot leaves its lane, in the gap
+  // between the engine reads of two crossings
+  localparam int unsigned PairLatency = 5;
   localparam int unsigned HoldLoad = PairStart + LastSlot + PairLatency + 1;
 
   // pairs in the order they are processed: those without jets first, because
@@ -274,14 +275,15 @@ module eul_gdl_pair
       end
     end
 
-    // product times factor in two halves, each a 16x14 multiply; the low half
-    // keeps only the bits above the division by 512
+    // product times factor in two halves, one 16x14 multiply per stage; the low
+    // half keeps only the bits above the division by 512
     // verilator lint_off UNUSEDSIGNAL
     // the bits below the division by 512 are dropped
     logic [PartW-1:0] low;
     // verilator lint_on UNUSEDSIGNAL
     logic [PartW-M2Shift-1:0] low_q;
-    logic [PartW-1:0] high_q;
+    logic [HalfW-1:0] prod_high_q;
+    logic [FactorW-1:0] factor3_q;
     logic [EtaQW-1:0] deta3_q;
     logic [PhiQW-1:0] dphi3_q;
 
@@ -289,26 +291,47 @@ module eul_gdl_pair
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
-        low_q   <= '0;
-        high_q  <= '0;
+        low_q <= '0;
+        prod_high_q <= '0;
+        factor3_q <= '0;
         deta3_q <= '0;
         dphi3_q <= '0;
       end else begin
-        low_q   <= low[PartW-1:M2Shift];
-        high_q  <= prod2_q[ProdW-1:HalfW] * factor_q;
+        low_q <= low[PartW-1:M2Shift];
+        prod_high_q <= prod2_q[ProdW-1:HalfW];
+        factor3_q <= factor_q;
         deta3_q <= deta2_q;
         dphi3_q <= dphi2_q;
+      end
+    end
+
+    logic [PartW-M2Shift-1:0] low4_q;
+    logic [PartW-1:0] high_q;
+    logic [EtaQW-1:0] deta4_q;
+    logic [PhiQW-1:0] dphi4_q;
+
+    always_ff @(posedge clk_i or negedge rst_ni) begin
+      if (!rst_ni) begin
+        low4_q  <= '0;
+        high_q  <= '0;
+        deta4_q <= '0;
+        dphi4_q <= '0;
+      end else begin
+        low4_q  <= low_q;
+        high_q  <= prod_high_q * factor3_q;
+        deta4_q <= deta3_q;
+        dphi4_q <= dphi3_q;
       end
     end
 
     // M2 = floor(prod * factor / 512) = high * 128 + low[29:9], saturated to 32 bits
     logic [PartW-1:0] upper;
 
-    assign upper = high_q + PartW'(low_q[PartW-M2Shift-1:HalfW-M2Shift]);
+    assign upper = high_q + PartW'(low4_q[PartW-M2Shift-1:HalfW-M2Shift]);
     assign lane_m2[l] = (|upper[PartW-1:M2W-HalfW+M2Shift]) ? '1 :
-        {upper[M2W-HalfW+M2Shift-1:0], low_q[HalfW-M2Shift-1:0]};
-    assign lane_deta[l] = deta3_q;
-    assign lane_dphi[l] = dphi3_q;
+        {upper[M2W-HalfW+M2Shift-1:0], low4_q[HalfW-M2Shift-1:0]};
+    assign lane_deta[l] = deta4_q;
+    assign lane_dphi[l] = dphi4_q;
 
     `EUL_ASSERT(FactorPositive, !factor[FactorW])
     `EUL_ASSERT(DphiRange, dphi_q <= PhiQW'(128))
