@@ -542,7 +542,8 @@ def main():
     if not header:
         header = [
             "# Deliberate test bugs. Each row is applied by dv/mutants/run.py to a copy of rtl/ under",
-            "# build/mutants/<id>/ and never to the product. Rows are written by dv/mutants/draw.py.",
+            "# build/mutants/<id>/ and never to the product. Rows are written by dv/mutants/draw.py, and",
+            "# the test and note of a row are edited by hand when a mutant survives its first test.",
             "# A row leaves the table only if it does not build or its line is gone (note says which),",
             "# and a later draw only adds rows.",
         ]
