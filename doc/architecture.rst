@@ -187,6 +187,62 @@ The RAM wrappers carry a behavioural model for simulation and an ASAP7
 mapping, selected by ``EUL_ASAP7``, for synthesis. A pipeline read never
 waits for a RAM port, and nothing depends on RAM contents at power-up.
 
+Area
+----
+
+Least area is the rule for the block. ``make synth`` maps the design onto
+the ASAP7 RVT cells of the slow corner, leaving out the cells that the
+platform keeps out of the OpenROAD flow, and adds up the Liberty areas of
+the standard cells and of the RAM macros in every unit. The block comes to
+153,727 µm², of which 21,865 µm² are 214 RAM macros. Three units take
+half of it:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flip-flops
+     - Cell area (µm²)
+     - Macro area (µm²)
+     - Total (µm²)
+     - Share of block
+   * - ``eul_egc``
+     - 29,000
+     - 26,811
+     - 0
+     - 26,811
+     - 17.4%
+   * - ``eul_gdl``
+     - 12,557
+     - 18,910
+     - 7,582
+     - 26,492
+     - 17.2%
+   * - ``eul_cal``
+     - 16,456
+     - 20,562
+     - 2,967
+     - 23,529
+     - 15.3%
+
+In ``eul_egc`` flops take 32% of the cell area. Both rings of a row, the
+ring sums of the row before and the partial 5x5 sums are held for all 64
+columns, and each of the 32 cluster blocks has a pipeline of its own. The
+rest is the ring-pair and window adders and the eight neighbour compares of
+every seed. In ``eul_gdl`` the 64 algorithm units take 64% of the cell
+area. Each engine cycle reads a 1,024-bit table row, so every table
+and bank needs 23 register-file tiles of 46 bits, 92 in all, and only 8 of
+the 32 rows of a tile are used. Flops would cost more area for the same
+bits. In ``eul_cal`` flops take 23% of the cell area. The logic holds the
+256 gain multiplies of a row, and the tower codes wait four stages (8,192
+flops) for the ring occupancy count.
+
+Flops without a reset are mapped onto ``DFFHQNx1`` and flops with an
+asynchronous reset onto ``DFFASRHQNx1``, which is 30% larger. ``DFFHQx4``,
+the only plain flop with a true output, is kept out of the mapping because
+it is 25% larger than ``DFFHQNx1`` and abc folds the output inverters into
+the logic. Flops are 27% of the cell area of the block.
+
 Configuration
 -------------
 
