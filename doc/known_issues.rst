@@ -18,11 +18,15 @@ Targets not yet met or not yet measured
 ---------------------------------------
 
 * 400 MHz is not demonstrated for the whole block. ``make synth`` times the
-  unbuffered netlist before placement, where nets that fan out to hundreds
-  of flops give slacks of tens of nanoseconds that say nothing about the
-  placed design. After placement and clock tree synthesis, ``eul_tcs``,
-  ``eul_trk``, ``eul_csr`` and the muon-shaped ``eul_srt`` meet setup at
-  2.5 ns, and ``eul_muo`` meets it after global placement
+  data pins of the netlist before placement. Recovery and removal at the
+  reset pins are not timed there, and every net that drives more than 16
+  pins (7,185 of them) is given the load of 16 pins instead of its
+  unbuffered load, because placement buffers it. The delay of those buffer
+  trees is not counted. On that basis every unit meets setup at 2.5 ns, with
+  904 ps of slack at the least (``eul_csr``, from ``paddr_i``). After
+  placement and clock tree synthesis, ``eul_tcs``, ``eul_trk``, ``eul_csr``
+  and the muon-shaped ``eul_srt`` meet setup at 2.5 ns, and ``eul_muo``
+  meets it after global placement
   (``doc/timing.rst``). ``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet``,
   ``eul_sum``, ``eul_gdl`` and the e/gamma and jet sorters have not been
   through the flow.
@@ -35,11 +39,19 @@ Targets not yet met or not yet measured
   carry-save add in the first stage of ``eul_jet`` and ``eul_sum``, the 32-bit
   add of MET squared and MHT squared and the 32-bit threshold compares in
   ``eul_sum``, the CRC update and compare in one stage of ``eul_lnk``, and the
-  gain multiply with saturation in ``eul_cal``. Their timing is argued, not
-  measured.
+  gain multiply with saturation in ``eul_cal``. In ``eul_muo`` the 8-bit
+  pair differences share a stage with their window compares, and the three
+  super-towers of a muon are selected and added in one stage. Before
+  placement ``make synth`` gives every one of these units positive setup
+  slack. The placed result of ``eul_muo`` was taken before its two stages
+  were merged.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
-  by ``make synth``. The block total (114,611) is well under the limit.
+  by ``make synth``. The block total (113,501) is well under the limit.
+* ``make synth`` keeps ``DFFHQx4`` out of the flop mapping, which took the
+  cell area of the block from 136,146 µm² to 131,862 µm². The OpenROAD flow
+  configuration (``syn/config.mk``) does not keep it out yet, so units run
+  through ``make pnr`` still use the larger flop.
 * The condition and algorithm tables of ``eul_gdl`` are 8 rows of 1,024 bits
   per bank, which map onto 92 register-file tiles of 32 rows, three quarters
   of them unused. This costs area.
@@ -86,5 +98,14 @@ Sign-off runs not yet in place
   all ten phases are marked are not reached by any test. The RTL has no
   cover points yet, and toggle, expression and FSM coverage are not
   measured (see ``doc/coverage.rst``).
-* The gate-level check of the synthesized netlist in Icarus has not been
-  run.
+* The gate-level checks have not been run to the end, because a netlist of
+  about a million cells needs more memory than the build machine had free.
+  Both were tried on the netlist of the RTL before the last ``eul_muo`` and
+  ``eul_trk`` changes (995,783 cells). ``make gls-reset`` (reset from x in
+  Icarus with the ASAP7 RVT cell models) was stopped with the Icarus
+  compiler at 6 GB and still growing. Compiled alone, ``eul_trk`` (29,927
+  cells) took 0.3 GB on top of the 1.9 GB needed to read the netlist, so the
+  whole block needs about 13 GB. ``make gls`` (the ``smoke`` test of the
+  top-level harness on the mapped netlist, with cell models made from the
+  Liberty functions) was stopped with Verilator at 6.6 GB before it had
+  written any C++. Neither check has a result.
