@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 12
+
+[engines]
+smtbmc bitwuzla
+
+[script]
+read_slang -DSYNTHESIS -DCHECK_FLOW eul_pkg.sv eul_ram_1rw.sv eul_daq.sv daq_records.sv --top daq_records
+prep -top daq_records
+opt_clean
+
+[files]
+rtl/eul_assert.svh
+rtl/eul_pkg.sv
+rtl/eul_ram_1rw.sv
+rtl/eul_daq.sv
+dv/formal/daq_records.sv
