@@ -1,0 +1,18 @@
+[options]
+mode prove
+depth 16
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS eul_pkg.sv eul_ram_1r1w.sv eul_tcs_rules.sv eul_tcs.sv tcs_counters.sv --top tcs_counters
+prep -top tcs_counters
+
+[files]
+rtl/eul_assert.svh
+rtl/eul_pkg.sv
+rtl/eul_ram_1r1w.sv
+rtl/eul_tcs_rules.sv
+rtl/eul_tcs.sv
+dv/formal/tcs_counters.sv
