@@ -69,16 +69,30 @@ Verification gaps
   from the model.
 * Error-counter saturation at 65535, ``PS_CLEAR`` and ``CNT_CLEAR`` with
   decisions in flight, and a stream transfer in the first cycle after reset
-  (no record can exist then) are not exercised.
+  (no record can exist then) are not exercised in simulation. The
+  saturation and the ``CNT_CLEAR`` cases of ``EVENT_CNT`` and ``DEAD_CNT``
+  are proved formally (``doc/formal.rst``).
 * ``pslverr_o`` is not compared where the model marks the response as open
   (accesses inside the window of a swap's copy).
+* ``QuietInReset`` in ``eul_top`` is not checked at the first clock edge of
+  a simulation. Verilator applies an asynchronous reset that is already low
+  at time zero only at that edge, so outputs can show their random initial
+  values before it.
 
 Sign-off runs not yet in place
 ------------------------------
 
-* ``make formal`` and ``make mutants`` do not exist yet. Deliberate test
-  bugs were applied by hand to copies of several units and of the model
-  during development, but no RTL mutant table is committed.
+* ``make formal`` runs the SymbiYosys proofs of ``doc/formal.rst`` and is
+  not yet part of the CI command. The order and content of derandomizer
+  records (``daq_order``) are proved only up to 48 cycles from reset, which
+  reaches neither backpressure over six held records nor slot or record
+  pointer wrap-around. The lane lock proof holds the payload at 0 and leaves
+  out link alignment and bad-phase marks. The swap proof leaves out the
+  table copies and the equality of the two banks after the copy. The
+  ``eul_top`` assertions run in simulation only.
+* ``make mutants`` does not exist yet. Deliberate test bugs were applied by
+  hand to copies of several units and of the model during development, but
+  no RTL mutant table is committed.
 * ``make coverage`` runs outside CI. ``eul_cal`` reports 88.9% of its
   branches against the 90% target, because Verilator records zero for an
   ``if`` arm that ends in ``return`` (two arms that run millions of times).
