@@ -566,6 +566,7 @@ module eul_daq
   logic [NumRecords-1:0][31:0] port_event_q;
   logic [RecPtrW-1:0] port_wr_q;
   logic [RecPtrW-1:0] port_rd_q;
+  logic [3:0] port_idle_q;
 
   assign port_accept = decision_i.valid && decision_i.accept;
   assign port_done   = m_axis_tvalid_o && m_axis_tready_i && m_axis_tlast_o;
@@ -576,6 +577,7 @@ module eul_daq
       port_beat_q <= '0;
       port_wr_q   <= '0;
       port_rd_q   <= '0;
+      port_idle_q <= '0;
     end else begin
       port_held_q <= port_held_q + RecCntW'(port_accept) - RecCntW'(port_done);
       if (port_accept) begin
@@ -586,6 +588,11 @@ module eul_daq
       end
       if (m_axis_tvalid_o && m_axis_tready_i) begin
         port_beat_q <= (port_beat_q == BeatW'(RecordBeats - 1)) ? '0 : port_beat_q + 1'b1;
+      end
+      if (port_held_q != '0 && !m_axis_tvalid_o && m_axis_tready_i) begin
+        port_idle_q <= port_idle_q + 1'b1;
+      end else begin
+        port_idle_q <= '0;
       end
     end
   end
@@ -640,6 +647,7 @@ module eul_daq
   `EUL_ASSERT(StreamOnlyWithRecord, m_axis_tvalid_o |-> port_held_q != '0)
   `EUL_ASSERT(LastOnFinalBeat,
               m_axis_tvalid_o |-> m_axis_tlast_o == (port_beat_q == BeatW'(RecordBeats - 1)))
+  `EUL_ASSERT(RecordMovesOn, port_idle_q < 4'd12)
   `EUL_ASSERT(
       RecordInOrder,
       m_axis_tvalid_o && port_beat_q == '0 |-> m_axis_tdata_o[63:32] == port_event_q[port_rd_q])

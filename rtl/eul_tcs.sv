@@ -400,6 +400,8 @@ module eul_tcs
   // the bank changes only at a marker crossing, and at the first one after a request
   `EUL_ASSERT(SwapAtMarker, xing_o.start |-> xing_o.tag.bank == (expect_bank_q ^ swap_due))
   `EUL_ASSERT(AcceptOnlyWanted, l1a_accept_o |-> want_q)
+  `EUL_ASSERT(AcceptNumbered, l1a_accept_o && !$past(cnt_clear_i)
+                              |-> decision_o.event_num == status_o.event_cnt)
 
   // counters wrap at 32 bits, and a clear meeting an increment may keep it or not
   `EUL_ASSERT(EventCount, $past(cnt_clear_i) ? status_o.event_cnt <= 32'($past(l1a_accept_o)
