@@ -26,7 +26,9 @@ master, and an APB4 slave configures the block.
 | `doc/design_review.rst` | review findings with their failing cases and covering tests |
 | `doc/known_issues.rst` | known failures, unmet targets and features not yet built |
 | `doc/timing.rst` | placed timing of the units run through the OpenROAD flow |
-| `doc/coverage.rst` | line and branch coverage of the regression |
+| `doc/coverage.rst` | line, branch and cover-point coverage of the regression |
+| `doc/formal.rst` | SymbiYosys proofs of the derandomizer, trigger rules, lane buffer and lock, swap and counters |
+| `doc/mutants.rst` | planted RTL faults: method, operators, table and results |
 | `include/eul_regs.h` | register map for software |
 
 ## Features
@@ -45,36 +47,41 @@ master, and an APB4 slave configures the block.
   isolation, in two candidate sets.
 * Three streaming rank sorters (12 e/gamma, 12 jets, 8 muons), track
   matching with good, mismatch and no-track categories.
-* 128 conditions (object counts and sum bits) on 16 engines, 64 algorithms
-  with truth tables, exact fractional prescalers and masks.
+* 128 conditions on 16 engines: object counts, sum bits, and pairs among
+  the four leading objects of two lists with delta-eta, delta-phi and
+  mass-squared windows from cosh and cos tables. 64 algorithms with truth
+  tables, exact fractional prescalers and masks.
 * Trigger-enable guard after reset and resync, orbit and crossing counters,
   four trigger rules, DAQ-busy and derandomizer vetoes.
+* 128 rate counters (before and after prescale, counted before the mask and
+  the vetoes) in register-file RAM, read through APB under traffic.
 * Eight-record derandomizer with busy at six, AXI4-Stream output.
 * Banks A and B for every register and table, swap at an orbit marker and
   copy of the new active bank into the shadow bank.
 
-Pair conditions and rate counters are not built yet (see
-`doc/known_issues.rst`).
-
 ## Building and testing
 
-The test command is `make lint elab test`, which `.ci/run` calls after
-installing its Debian packages and checking the tools.
+The test command is `make lint elab test coverage formal mutants`, which
+`.ci/run` calls after installing its Debian packages and checking the tools.
 
 | Target | Action |
 | --- | --- |
 | `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL |
 | `make elab` | Yosys reads the design through slang and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | the top-level regression (`dv/tests/cases/regression.txt`) and the unit testbenches, ending with `N passed, N failed` |
-| `make coverage` | line and branch coverage of the top-level regression (outside CI) |
-| `make synth` | ASAP7 synthesis with flip-flop count per unit and an OpenSTA run (outside CI) |
+| `make coverage` | line, branch and cover-point coverage of the top-level regression; fails below 90% of lines or branches after exclusions, or on a cover point not hit |
+| `make formal` | SymbiYosys proofs in `dv/formal`, one `PASS` or `FAIL` line each; fails on a failed or undecided proof or a missing tool |
+| `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its test; fails on a survivor that is not waived or a row that did not run |
+| `make synth` | ASAP7 synthesis with flip-flops, cell and macro area and the worst data path per unit (outside CI) |
+| `make gls`, `make gls-reset` | the `smoke` test on the synthesized netlist, and reset from X in Icarus (outside CI) |
 | `make pnr UNIT=<unit>` | OpenROAD flow on one unit (outside CI) |
 
 The testbench is a C++ Verilator harness (`dv/tb`) linked with one C++
 reference model of the chip (`dv/model`), written from the interface
 specification. Every decision, record and register response is compared with
-the model on every crossing. `eul_srt`, `eul_egc` and `eul_gdl` have
-testbenches of their own (`dv/srt`, `dv/egc`, `dv/gdl`).
+the model on every crossing. `eul_srt`, `eul_egc`, `eul_gdl` and the rate
+counter pipeline of `eul_tcs` have testbenches of their own (`dv/srt`,
+`dv/egc`, `dv/gdl`, `dv/tcs`).
 
 ## Measured results
 
