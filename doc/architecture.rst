@@ -154,8 +154,10 @@ them.
      - 96
 
 A stage holds at most one adder of up to 24 bits and a select, a comparator
-and a select, or a 16x16 multiply. The last stage of the pair lanes in
-``eul_gdl`` is the exception, with a 30-bit add and a select. Configuration
+and a select, or a 16x16 multiply. There are two exceptions. The last stage
+of the pair lanes in ``eul_gdl`` holds a 30-bit add and a select, and the
+rate counter update in ``eul_tcs`` takes the register-file read data
+through a select and a 32-bit incrementer to the write port in one cycle. Configuration
 and control that fan out to 64 or more sites are registered near their users.
 
 Storage
@@ -322,19 +324,19 @@ Phases below count from the cycle in which the L1A is issued.
      - rows 0 to 6
 
 Each row is read, sixteen incrementers add the crossing's bits to the read
-data, and the sum is written back in the next cycle. A stage therefore
-holds one 32-bit add, and a row is read again only ten cycles after it was
-written. No row is ever read in the cycle in which it is written, which an
+data, and the sum is written back in the next cycle. A row is read again
+at least nine cycles after it was written. No row is ever read in the cycle in which it is written, which an
 assertion checks, so neither reader needs a bypass.
 
 An APB read reaches ``eul_tcs`` in the cycle after its setup phase and is
-served at the first phase 1 from that cycle on. At that point every
+served at the first phase 1 from that cycle on, or at once before the first
+L1A after reset. At that point every
 crossing whose L1A was issued before the setup phase has been written, and the next one has not
 started, so the row read from the RAM is the answer. The read completes
 within 13 cycles of its setup phase. A counter clear is applied at a
 crossing boundary. The first crossing counted after it adds its bits to
-zero instead of the read data, and a read that falls between the clear and
-that crossing's L1A returns zero. After reset the eight rows are written
+zero instead of the read data, and a read set up after the clear and at or
+before that crossing's L1A returns zero. After reset the eight rows are written
 with zero before the first decision can be made, and reads wait for it.
 
 Area
@@ -399,8 +401,10 @@ Configuration
 Every configuration register and table exists in banks A and B. The crossing
 tag names the bank, and every stage reads the bank of the crossing it is
 processing, so a change takes effect at one crossing everywhere. APB reaches
-only the shadow bank, whose read port the pipeline never uses, so a table
-access is never held off by the pipeline. After a swap at an orbit marker
+only the shadow bank. The calorimeter tables have macros per bank, whose
+shadow port the pipeline never uses. The condition and algorithm tables keep
+both banks in one RAM, so an APB access to them waits for one of the two
+cycles of each crossing in which the pipeline does not read that table. After a swap at an orbit marker
 has drained, the new active bank is copied into the shadow bank: registers in
 one cycle, and tables in one crossing, by writing each row that the pipeline
 reads into the other bank.

@@ -1190,7 +1190,9 @@ Requests that meet
 ------------------
 
 * APB against the pipeline on a table: the pipeline reads the active bank
-  and APB reaches the shadow bank, so they never share a port.
+  and APB reaches the shadow bank. An access to ``GDL_COND`` or
+  ``GDL_ALGO`` can wait for the pipeline's reads of the crossing, and still
+  completes within the 32 cycles stated under Tables.
 * A swap against a write: writes during a pending swap end in an error, so
   they cannot race the copy.
 * A lane error clear against a new error on the same lane: the error wins.
