@@ -2,7 +2,8 @@ Design review
 =============
 
 The architecture was reviewed against the requirements before design work
-started, and again before the units were built. Each row gives a failing case
+started, again before the units were built, and a third time when pair
+conditions and rate counters were added (rows P1 to P4). Each row gives a failing case
 that was worked through the plan, its severity, the change made or the reason
 for none, and the test or run that covers it. Test names are those of the
 regression list in ``dv/tests/cases/regression.txt`` and run under
@@ -138,3 +139,39 @@ it fails, in the known-issues list.
      - Masked towers are excluded from the occupancy that feeds the
        pile-up table and the jet density.
      - ``cal_tables``
+   * - P1
+     - A ``GDL_COND`` write set up in cycle ``t_n + 71`` meets the condition
+       reads of crossing ``n`` in cycles ``t_n + 72`` to ``t_n + 79``. Both
+       banks share one RAM, so the write waits about nine cycles, while the
+       specification said that APB and the pipeline never share a port.
+     - medium
+     - The specification and the architecture now say that an access to the
+       condition and algorithm tables waits for a free cycle of the
+       crossing and still completes within 32 cycles.
+     - ``pairs``, ``pair_menus``, ``swap`` (table writes under traffic), with
+       the 32-cycle bound asserted at the pins in every test
+       (``ApbTableWithin32``)
+   * - P2
+     - The area section gave the decision tables as 92 tiles of 1,024-bit
+       rows, while the table section gives 64 condition tiles and 16
+       algorithm tiles.
+     - low
+     - The area figures were taken again with ``make synth`` on the design
+       with pair conditions.
+     - ``make synth``
+   * - P3
+     - The rate counter update takes the register-file read data through a
+       32-bit incrementer into the write port in one cycle, beyond the stage
+       rule of the schedule.
+     - low
+     - Listed as the second exception to the stage rule. Its slack is taken
+       from ``make synth``, and it has not been through the placed flow.
+     - ``make synth``
+   * - P4
+     - A ``RATE`` read set up in cycle 20 after reset, with the first strobe
+       in cycle 40, would wait for the first L1A in cycle 136 under the
+       read rule of the architecture, against the 32-cycle bound.
+     - low
+     - Before the first L1A after reset a read is served at once. The
+       architecture now says so, and the RTL already did.
+     - ``rates`` (read in the first cycle after reset)
