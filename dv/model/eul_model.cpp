@@ -38,12 +38,12 @@ bool bank_info(uint32_t off, RegInfo& info) {
 }
 
 // table number and word index of a table address, -1 when unmapped
-int table_of(uint32_t addr, uint32_t& word, bool legacy) {
+int table_of(uint32_t addr, uint32_t& word) {
   struct T {
     uint32_t base;
     uint32_t words;
   };
-  const T tables[4] = {{0x4000, 80}, {0x4800, 320}, {0x6000, legacy ? 256u : 1024u}, {0x7000, 256}};
+  const T tables[4] = {{0x4000, 80}, {0x4800, 320}, {0x6000, 1024}, {0x7000, 256}};
   for (int i = 0; i < 4; ++i)
     if (addr >= tables[i].base && addr < tables[i].base + 4 * tables[i].words) {
       word = (addr - tables[i].base) / 4;
@@ -52,14 +52,12 @@ int table_of(uint32_t addr, uint32_t& word, bool legacy) {
   return -1;
 }
 
-uint32_t table_mask(int table, uint32_t word, bool legacy) {
+uint32_t table_mask(int table, uint32_t word) {
   // reserved condition bits [55:52], [95:94] and [127:126], and words 6 and 7
   static const uint32_t cond[8] = {0xFFFFFFFF, 0xFF0FFFFF, 0x3FFFFFFF, 0x3FFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0, 0};
   switch (table) {
     case 1: return 0xFFFF;
-    case 2:
-      if (legacy) return word % 2 ? 0x7FFF : 0xFFFFFFFF;
-      return cond[word % 8];
+    case 2: return cond[word % 8];
     case 3: {
       static const uint32_t m[4] = {0x7F7F7F7F, 0x7F, 0xFFFFFFFF, 0xFFFFFF};
       return m[word % 4];
@@ -199,16 +197,10 @@ calc::MuonConfig Bank::muo() const {
   return c;
 }
 
-std::array<calc::CondWord, kNumConds> Bank::conds(bool legacy) const {
+std::array<calc::CondWord, kNumConds> Bank::conds() const {
   std::array<calc::CondWord, kNumConds> c{};
-  for (int i = 0; i < kNumConds; ++i) {
-    if (legacy) {
-      c[i][0] = gdl_cond[2 * i];
-      c[i][1] = gdl_cond[2 * i + 1];
-      continue;
-    }
+  for (int i = 0; i < kNumConds; ++i)
     for (int j = 0; j < kCondWords; ++j) c[i][j] = gdl_cond[8 * i + j];
-  }
   return c;
 }
 
@@ -747,7 +739,7 @@ void Model::evaluate(CrossingResult& x) {
   x.lists.mu = calc::sort_muons(x.muons);
   x.lists.sum_bits = x.sums.bits;
 
-  x.cond = calc::conditions(b.conds(legacy_cond_layout), x.lists);
+  x.cond = calc::conditions(b.conds(), x.lists);
   x.algo_pre = 0;
   if (x.tag.trig_en)
     for (int a = 0; a < kNumAlgos; ++a)
@@ -987,7 +979,7 @@ ApbResp Model::apb_read(uint32_t addr, uint64_t setup) {
   }
 
   uint32_t word = 0;
-  int table = table_of(a, word, legacy_cond_layout);
+  int table = table_of(a, word);
   if (table < 0) {
     r.err = true;
     return r;
@@ -1074,7 +1066,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t d
   }
 
   uint32_t word = 0;
-  int table = table_of(a, word, legacy_cond_layout);
+  int table = table_of(a, word);
   if (table < 0 || strb != 0xF) {
     r.err = true;
     return r;
@@ -1085,7 +1077,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t d
     return r;
   }
   r.err_open = pend_open;
-  table_ref(banks_[active_bank_ ^ 1], table, word) = wdata & table_mask(table, word, legacy_cond_layout);
+  table_ref(banks_[active_bank_ ^ 1], table, word) = wdata & table_mask(table, word);
   return r;
 }
 

@@ -264,8 +264,7 @@ struct Bank {
   calc::SumConfig sum() const;
   calc::TrkConfig trk() const;
   calc::MuonConfig muo() const;
-  // legacy: two words per condition at w = 2i + j, bits [63:0] only
-  std::array<calc::CondWord, kNumConds> conds(bool legacy = false) const;
+  std::array<calc::CondWord, kNumConds> conds() const;
   calc::AlgoConfig algo(int a) const;
   uint64_t gdl_mask() const;
   void reset();
@@ -420,10 +419,6 @@ class Model {
   // Off, a frame of crossing C-1 must carry C's number minus 1, which fails at the alignment marker
   // for skews 10 to 12. On, it must carry the number in the tag of crossing C-1.
   bool lock_uses_previous_tag = false;
-
-  // Condition table in the two-word layout (w = 2i + j, 256 words, bits [63:0]) that came before the
-  // 192-bit conditions. Off, the table follows the specification (w = 8i + j, 1024 words).
-  bool legacy_cond_layout = false;
 
   // Reads return the registers of the next cycle, and the swap pending state of the next cycle decides
   // the error of an access. A model that stands in for the design answers an access at its setup edge

@@ -1141,18 +1141,6 @@ int main() {
     c.expect(!(s.mask >> 5 & 1), "derandomizer busy is open");
   });
 
-  run("cond_table_legacy_layout", [&](Check& c) {
-    Bench b;
-    b.m.legacy_cond_layout = true;
-    b.reset();
-    b.run(40);
-    b.wr(0x6004, 0xFFFFFFFF);
-    c.eq(b.rd(0x6004).rdata, 0x7FFFu, "two-word layout keeps bits 63:47 reserved");
-    c.expect(b.rd(0x6400).err, "two-word layout ends at word 255");
-    b.wr(0x6000 + 4 * 2 * 5, 3);
-    c.expect(b.m.bank(1).conds(true)[5][0] == 3, "condition 5 at word 10");
-  });
-
   // pair conditions
 
   run("pair_tables", [](Check& c) {

@@ -41,7 +41,6 @@ class Dut {
   // assertion failures inside the design so far
   virtual int assertion_failures() const { return 0; }
   // condition table layout of a model in place of the design
-  virtual void legacy_cond_layout(bool) {}
   virtual void finish() {}
 };
 

@@ -68,7 +68,6 @@ class ModelDut : public Dut {
 
   const DutOut& out() const override { return out_; }
   const char* kind() const override { return "model"; }
-  void legacy_cond_layout(bool on) override { model_.legacy_cond_layout = on; }
   ModelDut() { model_.read_next_cycle = true; }
 
  private:

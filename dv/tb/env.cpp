@@ -17,7 +17,6 @@ Env::Env(const Options& options, std::unique_ptr<Dut> dut)
   link_.reset();
   lane_en_.fill(true);
   model.on_crossing = [this](const eul::CrossingResult& x) { model_crossing(x); };
-  use_wide_conditions(!kLegacyCondLayout);
   // start in reset with the strobe grid already running
   t0_ = 3 + gen.uniform(0, 9);
 }
@@ -660,24 +659,15 @@ ApbResult Env::write_ok(uint32_t addr, uint32_t data) {
   return r;
 }
 
-void Env::use_wide_conditions(bool wide) {
-  legacy_cond_ = !wide;
-  model.legacy_cond_layout = legacy_cond_;
-  dut_->legacy_cond_layout(legacy_cond_);
-}
-
 uint32_t Env::cond_addr(int index, int word) const {
-  unsigned stride = legacy_cond_ ? 2u : 8u;
+  unsigned stride = 8u;
   return EUL_TBL_GDL_COND + 4u * (stride * static_cast<unsigned>(index) + static_cast<unsigned>(word));
 }
 
 void Env::write_cond(int index, uint64_t word) { write_cond(index, eul::calc::cond_word(word)); }
 
 void Env::write_cond(int index, const eul::calc::CondWord& word) {
-  int words = legacy_cond_ ? 2 : eul::kCondWords;
-  for (int j = 2; j < eul::kCondWords; ++j)
-    if (legacy_cond_ && word[j]) throw Failure("a 192-bit condition needs the wide condition layout");
-  for (int j = 0; j < words; ++j) write_ok(cond_addr(index, j), word[j]);
+  for (int j = 0; j < eul::kCondWords; ++j) write_ok(cond_addr(index, j), word[j]);
 }
 
 void Env::write_algo(int algo, const std::array<int, 4>& cond, int veto, uint32_t truth, uint32_t prescale) {

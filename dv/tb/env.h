@@ -24,11 +24,6 @@ constexpr int kRecordBeats = 24;
 constexpr int kWatchdogCycles = 400;
 constexpr int kTableBound = 32;
 
-// The RTL of this tree still takes conditions in the two-word layout (w = 2i + j, bits [63:0]). Tests that
-// need no pair condition use it until the 192-bit table (w = 8i + j) is built, so this is the one line to
-// change then. Pair tests always use the 192-bit layout.
-constexpr bool kLegacyCondLayout = false;
-
 struct Options {
   std::string test;
   uint64_t seed = 1;
@@ -122,10 +117,8 @@ class Env {
   ApbResult write_ok(uint32_t addr, uint32_t data);   // fails the test on PSLVERR
 
   // condition table layout, here and in the model; set before the first condition write
-  void use_wide_conditions(bool wide);
-  bool wide_conditions() const { return !legacy_cond_; }
   uint32_t cond_addr(int index, int word) const;
-  uint32_t cond_table_words() const { return legacy_cond_ ? 256u : 1024u; }
+  uint32_t cond_table_words() const { return 1024u; }
   void write_cond(int index, uint64_t word);
   void write_cond(int index, const eul::calc::CondWord& word);
   void write_algo(int algo, const std::array<int, 4>& cond, int veto, uint32_t truth, uint32_t prescale);
@@ -250,7 +243,6 @@ class Env {
   bool have_event_number_ = false;
   uint32_t event_number_ = 0;
   std::deque<uint64_t> number_restart_;   // first L1A cycle counted after each CNT_CLEAR
-  bool legacy_cond_ = kLegacyCondLayout;
 
   // harness lane state
   LinkWatch link_;

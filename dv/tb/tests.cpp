@@ -1003,7 +1003,6 @@ void test_reset(Env& env) {
   env.expect(bank_regs == 2 * 75, 0, "bank registers that answered", 2 * 75, bank_regs);
   std::vector<uint32_t> unmapped = {0x005C, 0x0060, 0x0230, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
                                     0x4140, 0x5200, 0x7400, 0x8200, 0xFFFC};
-  if (!env.wide_conditions()) unmapped.push_back(env.cond_addr(128, 0));
   for (uint32_t a : unmapped) {
     env.expect(env.read(a).err, 0, "PSLVERR reading unmapped " + std::to_string(a), 1, 0);
     env.expect(env.write(a, 0x1234).err, 0, "PSLVERR writing unmapped " + std::to_string(a), 1, 0);

@@ -190,7 +190,6 @@ void put_muon(Event& ev, int index, unsigned eta, unsigned phi, unsigned pt, uns
 
 void test_pairs(Env& env) {
   Gen& g = env.gen;
-  env.use_wide_conditions(true);
   random_skews(env, 0, 12);
   const PairTables& t = tables();
 
@@ -408,7 +407,6 @@ namespace tb {
 // prescales, under random traffic; the scoreboard compares every decision with the model
 void test_pair_menus(Env& env) {
   Gen& g = env.gen;
-  env.use_wide_conditions(true);
   random_skews(env, 0, 12);
   env.generator = [&](Event& ev, uint64_t) {
     traffic(env, ev, 0.04);

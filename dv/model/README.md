@@ -114,7 +114,6 @@ only bounded.
 | Member | Effect |
 | --- | --- |
 | `lock_uses_previous_tag` | see above |
-| `legacy_cond_layout` | condition table of 256 words at w = 2i + j holding bits `[63:0]`, the layout that came before the 192-bit conditions; off by default |
 | `read_next_cycle` | register values and the swap pending state of the next cycle decide an access; for a model standing in for the design, which answers at the setup edge |
 
 ## Self-tests
