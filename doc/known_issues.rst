@@ -1,11 +1,10 @@
 Known issues
 ============
 
-Each entry is a known failure, an unmet target or a feature not yet built,
-with its reason. No test is listed as a known failure
-(``dv/tests/known_failing.txt`` is empty), but the top-level tests that
-configure conditions fail until the reference model follows the condition
-word of the specification (see Verification gaps).
+Each entry is a known failure, an unmet target or a weakness of the
+verification, with its reason. No test of the regression list fails at
+present (``dv/tests/known_failing.txt`` is empty), and every feature of the
+requirements is built.
 
 Targets not yet met or not yet measured
 ---------------------------------------
@@ -51,9 +50,8 @@ Targets not yet met or not yet measured
   rows of 2,944 bits per bank, but reading them would take the two cycles
   that APB accesses need.
 * The pair lanes of ``eul_gdl`` hold a 30-bit add with a saturating select
-  in their last stage. Their timing, and that of the 32-bit window compares behind a six-way select in
-  the condition engines, is argued, not measured, because ``eul_gdl`` has
-  not been through the OpenROAD flow.
+  in their last stage, and the condition engines a six-way select of the
+  pair kinematics ahead of 32-bit window compares.
 * The rate counters of ``eul_tcs`` use 8 of the 32 rows of their twelve
   register-file tiles, because every row is read and written once per
   crossing. Their update goes from the read data of the register file
@@ -63,6 +61,17 @@ Targets not yet met or not yet measured
   cell area of the block from 136,146 µm² to 131,862 µm². The OpenROAD flow
   configuration (``syn/config.mk``) does not keep it out yet, so units run
   through ``make pnr`` still use the larger flop.
+* The gate-level checks have not been run to the end, because a netlist of
+  about a million cells needs more memory than the build machine had free.
+  Both were tried on the netlist of the RTL before the last ``eul_muo`` and
+  ``eul_trk`` changes (995,783 cells). ``make gls-reset`` (reset from x in
+  Icarus with the ASAP7 RVT cell models) was stopped with the Icarus
+  compiler at 6 GB and still growing. Compiled alone, ``eul_trk`` (29,927
+  cells) took 0.3 GB on top of the 1.9 GB needed to read the netlist, so the
+  whole block needs about 13 GB. ``make gls`` (the ``smoke`` test of the
+  top-level harness on the mapped netlist, with cell models made from the
+  Liberty functions) was stopped with Verilator at 6.6 GB before it had
+  written any C++. Neither check has a result.
 
 Design notes that a user should know
 ------------------------------------
@@ -78,27 +87,16 @@ Design notes that a user should know
 Verification gaps
 -----------------
 
-* The top-level reference model decodes ``GDL_COND`` in its earlier layout
-  of two words per condition and evaluates pair conditions as false. Every
-  top-level test that configures a condition other than condition 0 fails
-  against the RTL until the model follows the condition table of the
-  interface specification. The ``reset`` test also expects address 0x6400
-  to be unmapped, which the specification now gives to ``GDL_COND``. Pair
-  conditions are checked only by the ``eul_gdl`` testbench.
-
 * The e/gamma efficiency target is met with the menu of the
   ``eg_efficiency`` test (pile-up value 4 per tower once four towers of a
   ring are occupied, hadronic fraction 16/64, isolation 32/64, counted
   occupancy 9 to 13%). Lighter pile-up settings gave 75 to 85% on the model,
   so the figure depends on the menu.
-* The tests that need no pair condition still write conditions in the
-  two-word layout of the RTL of this tree (``kLegacyCondLayout`` in
-  ``dv/tb/env.h``). Only ``pairs`` and ``pair_menus`` write 192-bit
-  conditions at ``w = 8i + j`` until that constant is changed.
-* The lane error counter saturating at 65535 is not exercised at the top
-  level. A lane takes at most one frame error per crossing, so it would need
-  65,535 crossings (about 655,000 cycles, several minutes of simulation) in
-  one run. The rate counters wrapping modulo 2^32 is not reached either.
+* The lane error counter saturating at 65535 is proved (``lnk_lane_counter``
+  in ``doc/formal.rst``) but not reached in simulation. A lane takes at most
+  one frame error per crossing, so it would need 65,535 crossings (about
+  655,000 cycles) in one run. The rate counters wrapping modulo 2^32 is not
+  reached either.
 * A stream transfer in the first cycle after reset is not exercised, because
   no record can exist then.
 * The specification gives no cycle for the end of the table and rate counter
@@ -108,82 +106,44 @@ Verification gaps
 * The specification bounds the end of a swap copy but does not fix its
   cycle. From the decision of the last crossing with the old bank
   (``t_M + 86``, M being the marker crossing) up to the bound
-  ``t_M + 146``, a shadow write or a
-  table access may end with or without ``pslverr_o``. Once the design has
-  answered one of them without an error, or shown swap pending low in
-  ``STATUS``, every later access of the window is compared exactly.
+  ``t_M + 146``, a shadow write or a table access may end with or without
+  ``pslverr_o``. Once the design has answered one of them without an error,
+  or shown swap pending low in ``STATUS``, every later access of the window
+  is compared exactly.
 * Where the specification leaves the lane hunt open (the cycle in which a
   failed candidate marks its phase, a candidate that would lock in the drop
   cycle), the harness lane state makes the same choices as the model, which
   are listed in ``dv/model/README.md``.
-* The cycle at which trigger-enable rises is taken from the model, and the
-  harness checks independently only that no accept is made inside the guard.
-* The brute-force local-maximum checks take the set of lanes that took part
-  from the model.
-* Error-counter saturation at 65535, ``PS_CLEAR`` and ``CNT_CLEAR`` with
-  decisions in flight, and a stream transfer in the first cycle after reset
-  (no record can exist then) are not exercised in simulation. The
-  saturation and the ``CNT_CLEAR`` cases of ``EVENT_CNT`` and ``DEAD_CNT``
-  are proved formally (``doc/formal.rst``).
-* ``pslverr_o`` is not compared where the model marks the response as open
-  (accesses inside the window of a swap's copy).
+* The muons of the ``pairs`` test are kept off neighbouring lanes, because
+  the harness's own evaluation of pair conditions does not model duplicate
+  removal. The model does, and the scoreboard compares every decision with
+  it.
 * ``QuietInReset`` in ``eul_top`` is not checked at the first clock edge of
   a simulation. Verilator applies an asynchronous reset that is already low
   at time zero only at that edge, so outputs can show their random initial
   values before it.
 
-Sign-off runs not yet in place
-------------------------------
+Sign-off runs
+-------------
 
-* ``make formal`` and ``make mutants`` do not exist yet. Deliberate test
-  bugs were applied by hand to copies of several units and of the model
-  during development, but no RTL mutant table is committed.
-* ``make coverage`` is not yet part of the CI command. It fails below 90%
-  of lines or branches after exclusions and on any required cover point
-  with a count of 0, and its last run met every check
-  (Coverage, section Results). Toggle, expression and FSM coverage are not
-  measured.
-* The cover point of a pair condition (type 4) being true is measured but
-  not required, because pair conditions are not built.
-* ``make formal`` does not exist yet.
-* ``make mutants`` is not yet called by ``.ci/run``. Its last full run took
-  1,745 s with ``MUTANT_JOBS=2`` on a shared machine, which is more
-  than its share of a half-hour CI run (``doc/mutants.rst``).
+* The order and content of derandomizer records (``daq_order``) are proved
+  only up to 48 cycles from reset, which reaches neither backpressure over
+  six held records nor slot or record pointer wrap-around. A depth of 72 did
+  not finish in ten minutes. The lane lock proof holds the payload at 0 and
+  leaves out link alignment and bad-phase marks. The swap proof runs with the
+  trigger rules off and leaves out the table copies and the equality of the
+  two banks after the copy. The ``eul_top`` assertions run in simulation
+  only (``doc/formal.rst``).
 * Two mutants are waived as equivalent without a proof, because each one
   rests on the timing between two units: ``m09`` (reset value of
   ``done_set_q`` in ``eul_muo``) and ``m14`` (load condition of the
   algorithm result in ``eul_tcs``). A change of that timing can make either
-  one visible.
+  one visible (``doc/mutants.rst``).
 * The top-level builds of ``make mutants`` verilate each unit as a
   hierarchical block, while ``make test`` builds ``eul_top`` flat. The
   unmutated hierarchical build must pass every named test before any mutant
   is judged, but the two builds are not otherwise compared.
-* ``make formal`` runs the SymbiYosys proofs of ``doc/formal.rst`` and is
-  not yet part of the CI command. The order and content of derandomizer
-  records (``daq_order``) are proved only up to 48 cycles from reset, which
-  reaches neither backpressure over six held records nor slot or record
-  pointer wrap-around. The lane lock proof holds the payload at 0 and leaves
-  out link alignment and bad-phase marks. The swap proof leaves out the
-  table copies and the equality of the two banks after the copy. The
-  ``eul_top`` assertions run in simulation only.
-* ``make mutants`` does not exist yet. Deliberate test bugs were applied by
-  hand to copies of several units and of the model during development, but
-  no RTL mutant table is committed.
-* ``make coverage`` runs outside CI. ``eul_cal`` reports 88.9% of its
-  branches against the 90% target, because Verilator records zero for an
-  ``if`` arm that ends in ``return`` (two arms that run millions of times).
-  The jet pile-up bin clamp at 15 and the clearing of bad-phase marks when
-  all ten phases are marked are not reached by any test. The RTL has no
-  cover points yet, and toggle, expression and FSM coverage are not
-  measured (see ``doc/coverage.rst``).
-* The gate-level checks have not been run to the end, because a netlist of
-  about a million cells needs more memory than the build machine had free.
-  Both were tried on the netlist of the RTL before the last ``eul_muo`` and
-  ``eul_trk`` changes (995,783 cells). ``make gls-reset`` (reset from x in
-  Icarus with the ASAP7 RVT cell models) was stopped with the Icarus
-  compiler at 6 GB and still growing. Compiled alone, ``eul_trk`` (29,927
-  cells) took 0.3 GB on top of the 1.9 GB needed to read the netlist, so the
-  whole block needs about 13 GB. ``make gls`` (the ``smoke`` test of the
-  top-level harness on the mapped netlist, with cell models made from the
-  Liberty functions) was stopped with Verilator at 6.6 GB before it had
-  written any C++. Neither check has a result.
+* ``make coverage`` enforces the 90% figure on the totals of lines and
+  branches. A unit below it is flagged in the report but does not fail the
+  run, and none is below it at present. Toggle, expression and FSM coverage
+  are not measured.
