@@ -189,6 +189,115 @@ unit alone. Placement density stays at 0.60.
 The electron and jet sorters (``u_srt_eg`` and ``u_srt_jet``, ten input
 rows of 32 and 16 items) were not run.
 
+``eul_gdl`` by sub-units
+------------------------
+
+``eul_gdl`` is too large to be taken through the flow in one run, so its
+sub-units were run on their own with the unit as the top level, the same
+configuration and constraints, and the method above. The pair kinematics
+(``eul_gdl_pair``) was run with the flow's ``cts`` target and
+``UNIT=eul_gdl_pair``. One condition engine (``eul_gdl_eng``) was run with
+``UNIT=eul_gdl_eng`` and the value of ``Copies`` that ``eul_gdl`` gives its
+16 engines::
+
+   VERILOG_TOP_PARAMS="Copies 8"
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Cells after synthesis
+     - Instances
+     - Setup at WC
+     - Hold at BC
+     - Hold at WC
+   * - ``eul_gdl_pair``
+     - 61,760
+     - 79,584
+     - +680.5
+     - −0.29
+     - +0.03
+   * - ``eul_gdl_eng``
+     - 11,224
+     - 16,443
+     - +856.8
+     - +1.18
+     - +3.07
+
+The pair unit is past the size normally taken through layout in one run,
+but it reached clock tree synthesis without a change to the flow. Its
+instances include 7,671 tie cells, one for the set pin of every flip-flop,
+and 5,332 hold buffers.
+
+The engine has 4,284 ports, and at 40 percent core utilization the die
+perimeter (232 um) holds only 2,352 pin positions, so pin placement fails.
+The engine run set ``CORE_UTILIZATION=10`` on the make command line, which
+gives a die of 113.9 um. ``syn/config.mk`` does not set it for this unit.
+
+The worst paths:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Sub-unit
+     - Check
+     - Startpoint
+     - Endpoint
+   * - ``eul_gdl_pair``
+     - setup, WC
+     - ``g_lane[4].low_q[7]``
+     - ``pair_o[3006]`` flop
+   * - ``eul_gdl_pair``
+     - hold, BC
+     - ``g_lane[6].prod_q[6]``
+     - ``g_lane[6].prod2_q[6]``
+   * - ``eul_gdl_pair``
+     - hold, WC
+     - input ``eg_list_i[84]``
+     - ``g_lane[3].p1_q[2]``
+   * - ``eul_gdl_eng``
+     - setup, WC
+     - ``class_q[47]``
+     - ``win_q[1]``
+   * - ``eul_gdl_eng``
+     - hold, BC
+     - ``word_min_count_q[2]``
+     - ``min_count_q[2]``
+   * - ``eul_gdl_eng``
+     - hold, WC
+     - input ``word_i[140]``
+     - ``windows_q[52]``
+
+The worst setup stage of the pair unit is the recombination of the two
+partial products into M2 (``upper`` and ``lane_m2`` in
+``eul_gdl_pair.sv``). The 30-bit add of ``high_q`` and the upper bits of
+``low_q`` is a ripple carry of 14 majority cells, followed by the
+saturation test of its top five bits and the select of all 32 bits of M2.
+Pairs of the last slot load the result straight into ``hold_q``, which
+drives ``pair_o``, and the other slots load ``stage_q``, which has the same
+logic in front of it and a slack within 1 ps of the worst. The stage meets
+with 680.5 ps at WC.
+
+The worst setup path of the engine starts at the pair class of one pair
+slot (``class_q``), which drives the select of the pair kinematics through
+five placement buffers, and ends in the M2 window compare that loads
+``win_q``. It meets with 856.8 ps at WC. Both sub-units meet setup. The only
+miss is the hold of the pair unit at BC, with a total negative slack of
+−0.95 ps and the worst path from ``prod_q`` to ``prod2_q`` of lane 6.
+
+The sub-unit runs leave out most of ``eul_gdl``:
+
+* the condition and algorithm tables (``u_cond_tbl``, ``u_algo_tbl``) and
+  the table access,
+* the 64 algorithm units (``eul_gdl_algo``),
+* 15 of the 16 condition engines,
+* the wiring between the pair unit and the engines, where ``pair_o`` fans
+  out to all 16 engines, and between the engines and the algorithm units.
+
+In the sub-unit runs these connections are ports with the input and output
+delays of ``syn/constraints.sdc``, so the timing of ``eul_gdl`` as one unit
+is still open.
+
 Hold of ``eul_daq``
 -------------------
 
@@ -218,7 +327,7 @@ Units not run
    * - ``eul_jet``
      - Not run. Large unit, outside the small and medium units taken through the flow so far.
    * - ``eul_gdl``
-     - Not run. Large unit, outside the small and medium units taken through the flow so far.
+     - Not run as one unit. Two of its sub-units are given above.
    * - ``eul_sum``
      - Not run. It is the largest of the medium units and needs a longer run than was available.
    * - ``eul_daq``
