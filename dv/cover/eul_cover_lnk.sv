@@ -21,29 +21,29 @@ module eul_cover_lnk
     logic start_bad_q;
     logic slip_q;
 
-    assign checked = (gen_lane[l].u_lane.locked_q || gen_lane[l].u_lane.drain_q) &&
-        gen_lane[l].u_lane.last;
+    assign checked = (gen_lane[l].gen_built.u_lane.locked_q || gen_lane[l].gen_built.u_lane.drain_q) &&
+        gen_lane[l].gen_built.u_lane.last;
 
     always_ff @(posedge clk_i or negedge rst_ni) begin
       if (!rst_ni) begin
         start_bad_q <= 1'b0;
         slip_q <= 1'b0;
-      end else if (gen_lane[l].u_lane.xnum_word) begin
-        start_bad_q <= !gen_lane[l].u_lane.side_head[SideStartBit];
-        slip_q <= gen_lane[l].u_lane.frame_xnum != gen_lane[l].u_lane.expect_xnum;
+      end else if (gen_lane[l].gen_built.u_lane.xnum_word) begin
+        start_bad_q <= !gen_lane[l].gen_built.u_lane.side_head[SideStartBit];
+        slip_q <= gen_lane[l].gen_built.u_lane.frame_xnum != gen_lane[l].gen_built.u_lane.expect_xnum;
       end
     end
 
-    assign crc_err[l] = checked && !gen_lane[l].u_lane.crc_ok;
+    assign crc_err[l] = checked && !gen_lane[l].gen_built.u_lane.crc_ok;
     assign slip_err[l] = checked && slip_q;
     assign start_err[l] = checked && start_bad_q;
-    assign valid_err[l] = checked && !gen_lane[l].u_lane.all_valid_next;
+    assign valid_err[l] = checked && !gen_lane[l].gen_built.u_lane.all_valid_next;
 
     // a failed candidate that marks the last free phase
-    assign all_marked[l] = !gen_lane[l].u_lane.locked_q && !gen_lane[l].u_lane.drain_q &&
-        gen_lane[l].u_lane.last && !gen_lane[l].u_lane.hunt_pass &&
-        !(gen_lane[l].u_lane.all_valid_next && gen_lane[l].u_lane.crc_ok) &&
-        (&gen_lane[l].u_lane.bad_marked) && !gen_lane[l].u_lane.time_i.drop;
+    assign all_marked[l] = !gen_lane[l].gen_built.u_lane.locked_q && !gen_lane[l].gen_built.u_lane.drain_q &&
+        gen_lane[l].gen_built.u_lane.last && !gen_lane[l].gen_built.u_lane.hunt_pass &&
+        !(gen_lane[l].gen_built.u_lane.all_valid_next && gen_lane[l].gen_built.u_lane.crc_ok) &&
+        (&gen_lane[l].gen_built.u_lane.bad_marked) && !gen_lane[l].gen_built.u_lane.time_i.drop;
   end
 
   // error kinds by lane type
