@@ -231,8 +231,9 @@ and 5,332 hold buffers.
 
 The engine has 4,284 ports, and at 40 percent core utilization the die
 perimeter (232 um) holds only 2,352 pin positions, so pin placement fails.
-The engine run set ``CORE_UTILIZATION=10`` on the make command line, which
-gives a die of 113.9 um. ``syn/config.mk`` does not set it for this unit.
+The engine run set a core utilization of 10 percent, which gives a die of
+113.9 um. It was set on the make command line for the run shown here, and
+``syn/config.mk`` now sets it for this unit, as for ``eul_csr``.
 
 The worst paths:
 

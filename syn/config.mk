@@ -41,5 +41,11 @@ ifeq ($(UNIT),eul_csr)
 export CORE_UTILIZATION = 20
 endif
 
+# one condition engine of eul_gdl has 4,284 ports, run alone with a die of the
+# same kind
+ifeq ($(UNIT),eul_gdl_eng)
+export CORE_UTILIZATION = 10
+endif
+
 export PLACE_DENSITY = 0.60
 export NUM_CORES := $(shell nproc)
