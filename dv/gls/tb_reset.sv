@@ -67,10 +67,12 @@ module tb_reset;
   int unknown_cycles = 0;
   int data_unknown_cycles = 0;
   logic id_read = 1'b0;
+  logic apb_done = 1'b0;
 
-  // control outputs, sampled just before every rising edge
+  // Icarus takes a concatenation as unknown in $isunknown even when every bit
+  // is known, so x and z are found with a reduction instead
   function automatic logic control_known();
-    return !$isunknown({pready, pslverr, tvalid, tlast, l1a_valid, l1a_accept});
+    return (^{pready, pslverr, tvalid, tlast, l1a_valid, l1a_accept}) !== 1'bx;
   endfunction
 
   task automatic show(string what);
@@ -105,20 +107,13 @@ module tb_reset;
         unknown_cycles++;
         errors++;
       end
-      if ($isunknown({l1a_xnum, l1a_algo, tdata, prdata})) begin
+      if ((^{l1a_xnum, l1a_algo, tdata, prdata}) === 1'bx) begin
         data_unknown_cycles++;
-      end
-      if (pready === 1'b1 && psel && penable) begin
-        if (pslverr !== 1'b0 || prdata !== IdValue) begin
-          $display("ERROR ID read: pslverr=%b prdata=%h expected %h", pslverr, prdata, IdValue);
-          errors++;
-        end
-        id_read = 1'b1;
       end
 
       // stimulus for the next edge
       strobe = (cycle >= 2) && ((cycle - 2) % CyclesPerXing == 0);
-      if (psel && penable && pready === 1'b1) begin
+      if (apb_done) begin
         psel = 1'b0;
         penable = 1'b0;
       end else if (psel) begin
@@ -127,6 +122,16 @@ module tb_reset;
         // ID read set up in the first cycle after the internal reset ends
         psel  = 1'b1;
         paddr = IdAddr;
+      end
+
+      // the read completes at the next edge if pready is high in its access phase
+      apb_done = psel && penable && (pready === 1'b1);
+      if (apb_done) begin
+        if (pslverr !== 1'b0 || prdata !== IdValue) begin
+          $display("ERROR ID read: pslverr=%b prdata=%h expected %h", pslverr, prdata, IdValue);
+          errors++;
+        end
+        id_read = 1'b1;
       end
     end
 
