@@ -240,8 +240,9 @@ flops) for the ring occupancy count.
 Flops without a reset are mapped onto ``DFFHQNx1`` and flops with an
 asynchronous reset onto ``DFFASRHQNx1``, which is 30% larger. ``DFFHQx4``,
 the only plain flop with a true output, is kept out of the mapping because
-it is 25% larger than ``DFFHQNx1`` and abc folds the output inverters into
-the logic. Flops are 27% of the cell area of the block.
+it is 25% larger than ``DFFHQNx1``. Abc folds about two thirds of the output
+inverters into the logic, and the cell area of the block is 4,284 µm² less
+than with ``DFFHQx4``. Flops are 27% of the cell area of the block.
 
 Configuration
 -------------

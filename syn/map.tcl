@@ -6,8 +6,8 @@ yosys read_rtlil $out/generic.il
 yosys rename -wire -suffix _reg {t:$_*DFF*}
 
 # The cells that the platform keeps out of the OpenROAD flow stay out here
-# too. DFFHQx4 is left out as well, because it is 25% larger than DFFHQNx1
-# and abc folds the inverter of the negated output into the logic.
+# too. DFFHQx4 is left out as well, because DFFHQNx1 with an inverter is
+# still smaller, and abc folds most of those inverters into the logic.
 set dont_use {}
 foreach cell {*x1p*_ASAP7* *xp*_ASAP7* SDF* ICG* DFFHQx4*} {
   lappend dont_use -dont_use $cell
