@@ -1,15 +1,15 @@
 module fakeram7_256x32 (
-    input  wire         clk,
-    input  wire         ce_in,
-    input  wire         we_in,
-    input  wire [7:0]   addr_in,
+    input  wire        clk,
+    input  wire        ce_in,
+    input  wire        we_in,
+    input  wire [ 7:0] addr_in,
     input  wire [31:0] wd_in,
     output wire [31:0] rd_out
 );
 
-  reg [31:0] mem[0:255];
+  reg [31:0] mem     [0:255];
   reg [31:0] rdata_q;
-  reg       read_q;
+  reg        read_q;
 
   always @(posedge clk) begin
     read_q <= ce_in && !we_in;

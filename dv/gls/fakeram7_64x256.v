@@ -2,14 +2,14 @@ module fakeram7_64x256 (
     input  wire         clk,
     input  wire         ce_in,
     input  wire         we_in,
-    input  wire [5:0]   addr_in,
+    input  wire [  5:0] addr_in,
     input  wire [255:0] wd_in,
     output wire [255:0] rd_out
 );
 
-  reg [255:0] mem[0:63];
+  reg [255:0] mem     [0:63];
   reg [255:0] rdata_q;
-  reg       read_q;
+  reg         read_q;
 
   always @(posedge clk) begin
     read_q <= ce_in && !we_in;

@@ -1,16 +1,16 @@
 module fakeregfile_32x46 (
-    input  wire          rclk,
-    input  wire          wclk,
-    input  wire          ren_in,
-    input  wire [4:0]   raddr_in,
-    input  wire          wen_in,
-    input  wire [4:0]   waddr_in,
-    input  wire [45:0]  wdata_in,
-    input  wire [45:0]  wmask_in,
-    output wire [45:0]  rdata_out
+    input  wire        rclk,
+    input  wire        wclk,
+    input  wire        ren_in,
+    input  wire [ 4:0] raddr_in,
+    input  wire        wen_in,
+    input  wire [ 4:0] waddr_in,
+    input  wire [45:0] wdata_in,
+    input  wire [45:0] wmask_in,
+    output wire [45:0] rdata_out
 );
 
-  reg [45:0] mem[0:31];
+  reg [45:0] mem     [0:31];
   reg [45:0] rdata_q;
   reg        read_q;
 

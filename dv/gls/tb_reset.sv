@@ -11,24 +11,24 @@ module tb_reset;
   localparam logic [15:0] IdAddr = 16'h0000;
   localparam logic [31:0] IdValue = 32'h45554C31;
 
-  logic                            clk;
-  logic                            rst_n;
-  logic                            strobe;
-  logic [NumLanes*LaneWordW-1:0]   lane_data;
-  logic [          NumLanes-1:0]   lane_valid;
-  logic                            l1a_valid;
-  logic                            l1a_accept;
-  logic [                  11:0]   l1a_xnum;
-  logic [                  63:0]   l1a_algo;
-  logic                            tvalid;
-  logic [                  63:0]   tdata;
-  logic                            tlast;
-  logic                            psel;
-  logic                            penable;
-  logic [                  15:0]   paddr;
-  logic [                  31:0]   prdata;
-  logic                            pready;
-  logic                            pslverr;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          strobe;
+  logic [NumLanes*LaneWordW-1:0] lane_data;
+  logic [          NumLanes-1:0] lane_valid;
+  logic                          l1a_valid;
+  logic                          l1a_accept;
+  logic [                  11:0] l1a_xnum;
+  logic [                  63:0] l1a_algo;
+  logic                          tvalid;
+  logic [                  63:0] tdata;
+  logic                          tlast;
+  logic                          psel;
+  logic                          penable;
+  logic [                  15:0] paddr;
+  logic [                  31:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
 
   eul_top u_top (
       .clk_i          (clk),
@@ -62,10 +62,10 @@ module tb_reset;
   initial clk = 1'b0;
   always #(ClockNs / 2) clk = ~clk;
 
-  int errors = 0;
-  int cycle = 0;
-  int unknown_cycles = 0;
-  int data_unknown_cycles = 0;
+  int   errors = 0;
+  int   cycle = 0;
+  int   unknown_cycles = 0;
+  int   data_unknown_cycles = 0;
   logic id_read = 1'b0;
   logic apb_done = 1'b0;
 
@@ -139,8 +139,9 @@ module tb_reset;
       $display("ERROR ID read did not complete");
       errors++;
     end
-    $display("gls-reset: %0d cycles after release, %0d with an unknown control output, %0d with unknown data outputs",
-             RunCycles, unknown_cycles, data_unknown_cycles);
+    $display(
+        "gls-reset: %0d cycles after release, %0d with an unknown control output, %0d with unknown data outputs",
+        RunCycles, unknown_cycles, data_unknown_cycles);
     if (errors == 0) begin
       $display("PASS gls-reset");
     end else begin
