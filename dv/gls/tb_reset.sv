@@ -11,24 +11,24 @@ module tb_reset;
   localparam logic [15:0] IdAddr = 16'h0000;
   localparam logic [31:0] IdValue = 32'h45554C31;
 
-  logic                            clk;
-  logic                            rst_n;
-  logic                            strobe;
-  logic [NumLanes*LaneWordW-1:0]   lane_data;
-  logic [          NumLanes-1:0]   lane_valid;
-  logic                            l1a_valid;
-  logic                            l1a_accept;
-  logic [                  11:0]   l1a_xnum;
-  logic [                  63:0]   l1a_algo;
-  logic                            tvalid;
-  logic [                  63:0]   tdata;
-  logic                            tlast;
-  logic                            psel;
-  logic                            penable;
-  logic [                  15:0]   paddr;
-  logic [                  31:0]   prdata;
-  logic                            pready;
-  logic                            pslverr;
+  logic                          clk;
+  logic                          rst_n;
+  logic                          strobe;
+  logic [NumLanes*LaneWordW-1:0] lane_data;
+  logic [          NumLanes-1:0] lane_valid;
+  logic                          l1a_valid;
+  logic                          l1a_accept;
+  logic [                  11:0] l1a_xnum;
+  logic [                  63:0] l1a_algo;
+  logic                          tvalid;
+  logic [                  63:0] tdata;
+  logic                          tlast;
+  logic                          psel;
+  logic                          penable;
+  logic [                  15:0] paddr;
+  logic [                  31:0] prdata;
+  logic                          pready;
+  logic                          pslverr;
 
   eul_top u_top (
       .clk_i          (clk),
@@ -62,15 +62,17 @@ module tb_reset;
   initial clk = 1'b0;
   always #(ClockNs / 2) clk = ~clk;
 
-  int errors = 0;
-  int cycle = 0;
-  int unknown_cycles = 0;
-  int data_unknown_cycles = 0;
+  int   errors = 0;
+  int   cycle = 0;
+  int   unknown_cycles = 0;
+  int   data_unknown_cycles = 0;
   logic id_read = 1'b0;
+  logic apb_done = 1'b0;
 
-  // control outputs, sampled just before every rising edge
+  // Icarus takes a concatenation as unknown in $isunknown even when every bit
+  // is known, so x and z are found with a reduction instead
   function automatic logic control_known();
-    return !$isunknown({pready, pslverr, tvalid, tlast, l1a_valid, l1a_accept});
+    return (^{pready, pslverr, tvalid, tlast, l1a_valid, l1a_accept}) !== 1'bx;
   endfunction
 
   task automatic show(string what);
@@ -105,20 +107,13 @@ module tb_reset;
         unknown_cycles++;
         errors++;
       end
-      if ($isunknown({l1a_xnum, l1a_algo, tdata, prdata})) begin
+      if ((^{l1a_xnum, l1a_algo, tdata, prdata}) === 1'bx) begin
         data_unknown_cycles++;
-      end
-      if (pready === 1'b1 && psel && penable) begin
-        if (pslverr !== 1'b0 || prdata !== IdValue) begin
-          $display("ERROR ID read: pslverr=%b prdata=%h expected %h", pslverr, prdata, IdValue);
-          errors++;
-        end
-        id_read = 1'b1;
       end
 
       // stimulus for the next edge
       strobe = (cycle >= 2) && ((cycle - 2) % CyclesPerXing == 0);
-      if (psel && penable && pready === 1'b1) begin
+      if (apb_done) begin
         psel = 1'b0;
         penable = 1'b0;
       end else if (psel) begin
@@ -128,14 +123,25 @@ module tb_reset;
         psel  = 1'b1;
         paddr = IdAddr;
       end
+
+      // the read completes at the next edge if pready is high in its access phase
+      apb_done = psel && penable && (pready === 1'b1);
+      if (apb_done) begin
+        if (pslverr !== 1'b0 || prdata !== IdValue) begin
+          $display("ERROR ID read: pslverr=%b prdata=%h expected %h", pslverr, prdata, IdValue);
+          errors++;
+        end
+        id_read = 1'b1;
+      end
     end
 
     if (!id_read) begin
       $display("ERROR ID read did not complete");
       errors++;
     end
-    $display("gls-reset: %0d cycles after release, %0d with an unknown control output, %0d with unknown data outputs",
-             RunCycles, unknown_cycles, data_unknown_cycles);
+    $display(
+        "gls-reset: %0d cycles after release, %0d with an unknown control output, %0d with unknown data outputs",
+        RunCycles, unknown_cycles, data_unknown_cycles);
     if (errors == 0) begin
       $display("PASS gls-reset");
     end else begin
