@@ -41,5 +41,14 @@ ifeq ($(UNIT),eul_csr)
 export CORE_UTILIZATION = 20
 endif
 
+# the reduced runs of eul_lnk and eul_cal keep every port of the full unit,
+# which needs a die perimeter of 691 um and 555 um
+ifeq ($(UNIT),eul_lnk)
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(UNIT),eul_cal)
+export CORE_UTILIZATION = 30
+endif
+
 export PLACE_DENSITY = 0.60
 export NUM_CORES := $(shell nproc)
