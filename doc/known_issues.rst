@@ -21,22 +21,29 @@ Targets not yet met or not yet measured
   unbuffered netlist before placement, where nets that fan out to hundreds
   of flops give slacks of tens of nanoseconds that say nothing about the
   placed design. After placement and clock tree synthesis, ``eul_tcs``,
-  ``eul_trk``, ``eul_csr`` and the muon-shaped ``eul_srt`` meet setup at
-  2.5 ns, and ``eul_muo`` meets it after global placement
-  (``doc/timing.rst``). ``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet``,
-  ``eul_sum``, ``eul_gdl`` and the e/gamma and jet sorters have not been
-  through the flow.
-* Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at
-  -15.6 ps at the fast corner on flop-to-macro write data, and a hold margin
-  of 30 ps ran out of hold buffers. ``eul_trk`` keeps eight register-file
-  write-data endpoints at -5 to -7 ps at the slow corner after clock tree
-  synthesis. No unit other than ``eul_daq`` has been routed.
-* Some stages hold more than one adder and a select: the four-tower
-  carry-save add in the first stage of ``eul_jet`` and ``eul_sum``, the 32-bit
-  add of MET squared and MHT squared and the 32-bit threshold compares in
-  ``eul_sum``, the CRC update and compare in one stage of ``eul_lnk``, and the
-  gain multiply with saturation in ``eul_cal``. Their timing is argued, not
-  measured.
+  ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
+  setup at 2.5 ns, and ``eul_muo`` meets it after global placement.
+  ``eul_lnk``, ``eul_cal``, ``eul_jet`` and ``eul_egc`` meet it in runs with
+  fewer columns, blocks or lanes than the full unit, which leave out the
+  area, wire length and buffer trees of the rest (``doc/timing.rst``).
+  ``eul_gdl`` and the e/gamma and jet sorters have not been through the
+  flow.
+* Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at -15.6 ps
+  at the fast corner on flop-to-macro write data, and a hold margin of 30 ps
+  ran out of hold buffers. After clock tree synthesis ``eul_trk`` keeps
+  eight register-file write-data endpoints at -5 to -7 ps at the slow
+  corner, and the reduced ``eul_lnk`` and ``eul_cal`` keep input-to-register
+  paths at up to -10.8 ps and -13.0 ps there. ``eul_sum``, ``eul_jet`` and
+  ``eul_egc`` miss by 0.4 ps or less. No unit other than ``eul_daq`` has
+  been routed.
+* The stages once argued from adder delays are measured at the slow corner
+  after clock tree synthesis. The four-tower add has +995 ps of setup slack
+  in ``eul_sum`` (+1,073 ps in ``eul_jet``), the MET squared and MHT squared
+  adds +989 ps and +943 ps, and the 32-bit threshold compares +647 ps, which
+  is the worst path of ``eul_sum``. In ``eul_lnk`` the CRC update has +1,065
+  ps, and the registers that take the CRC compare have +724 ps on a path
+  from the timebase. The gain multiply with saturation of ``eul_cal`` has
+  +1,126 ps.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
   by ``make synth``. The block total (114,611) is well under the limit.

@@ -108,6 +108,18 @@ Reduced runs.
      - −0.04
      - −0.4
      - setup met, hold missed by 0.4 ps
+   * - ``eul_lnk`` (reduced)
+     - 37,743
+     - +233.5
+     - −1.26
+     - −10.8
+     - setup met, hold missed by 10.8 ps at WC
+   * - ``eul_cal`` (reduced)
+     - 30,372
+     - +775.1
+     - +0.02
+     - −13.0
+     - setup met, hold missed by 13 ps at WC
    * - ``eul_jet`` (reduced)
      - 29,635
      - +1,072.7
@@ -121,9 +133,12 @@ Reduced runs.
      - −0.37
      - setup met, hold missed by 0.4 ps at WC
 
-Every unit in the table meets setup at 2,500 ps. The misses are all hold, by
-at most 0.4 ps in the runs added here, and hold is repaired by the flow, not
-in the RTL.
+Every unit in the table meets setup at 2,500 ps. The misses are all hold. In
+the runs added here they are 1.3 ps or less at BC. At WC, ``eul_lnk`` and
+``eul_cal`` miss by up to 10.8 ps and 13.0 ps on paths from their input
+ports into the first registers (and, in ``eul_cal``, from the reset input
+into the table's bank register). Hold is repaired by the flow, not in the
+RTL.
 
 The worst path of each check:
 
@@ -190,6 +205,30 @@ The worst path of each check:
      - hold, WC
      - input ``tower_row_i[1758]``
      - ``col_sum_q[285]``
+   * - ``eul_lnk``
+     - setup, WC
+     - input ``lane_en_i[8]``
+     - output ``ready_o``
+   * - ``eul_lnk``
+     - hold, BC
+     - ``gen_lane[15].gen_built.u_lane.word_q[15]``
+     - ``u_buf`` register file of lane 15
+   * - ``eul_lnk``
+     - hold, WC
+     - input ``lane_data_i[189]``
+     - ``gen_lane[5].gen_built.u_lane.word_q[14]``
+   * - ``eul_cal``
+     - setup, WC
+     - ``row_o[158]`` flop
+     - output ``row_o[539]``
+   * - ``eul_cal``
+     - hold, BC
+     - ``code1_q[59]``
+     - ``code2_q[59]``
+   * - ``eul_cal``
+     - hold, WC
+     - input ``row_i[56]``
+     - ``code0_q[1048]``
    * - ``eul_jet``
      - setup, WC
      - input ``row_i[141]``
@@ -257,6 +296,16 @@ unit, so their paths read somewhat optimistic.
      - Reduced run (``VERILOG_TOP_PARAMS``)
      - Cells after synthesis, reduced
      - Left out
+   * - ``eul_lnk``
+     - 87,155
+     - ``NumBuiltLanes 16``
+     - 24,141
+     - lanes 16 to 75 and the second timebase copy, so the first copy drives 16 lanes instead of 38 and the link-ready AND has 16 lane terms instead of 76
+   * - ``eul_cal``
+     - 56,182 with 16 of 64 columns
+     - ``NumBuiltCols 4``
+     - 25,236
+     - columns 4 to 63 (their codes read as zero), while the mask and pile-up tables and their access logic are kept in full
    * - ``eul_jet``
      - 55,454
      - ``NumBuiltStCols 12``
@@ -303,6 +352,18 @@ the results table.
      - ``eul_sum``, full
      - ``mul_lo_q`` of the four product units
      - +678.0
+   * - CRC update
+     - ``eul_lnk``, reduced
+     - ``u_lane.crc_q``
+     - +1,065.2
+   * - CRC compare into the lock, skew and bad-phase state
+     - ``eul_lnk``, reduced
+     - ``u_lane.skew_q``, ``bad_q``, ``locked_q``
+     - +723.5 (the worst path starts at the timebase phase, not at the CRC)
+   * - gain multiply with saturation
+     - ``eul_cal``, reduced
+     - ``et5_q``
+     - +1,125.7
    * - four-tower add
      - ``eul_jet``, reduced
      - ``col_sum_q``
