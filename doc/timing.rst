@@ -317,6 +317,18 @@ unit, so their paths read somewhat optimistic.
      - 28,363
      - blocks 4 to 31 and the column logic that only they use
 
+The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
+which by design has no register of its own: the input ``lane_en_i`` through
+the AND over the lanes to ``ready_o``, with the 750 ps input and output
+delays of the constraints. With 76 lane terms in place of 16 the AND gains
+about one gate level, so this path is the one to watch in a full run. The
+next worst path (+644.7 ps) runs from the timebase phase through the
+bad-phase select and the lane's take-part flag to the payload register.
+
+The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
+7,201 and 5,786 pins, so ``syn/config.mk`` gives them core utilizations of
+15 and 30 percent to make room for the pins, as for ``eul_csr``.
+
 Stages measured
 ---------------
 
