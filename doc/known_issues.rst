@@ -9,34 +9,44 @@ requirements is built.
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* 400 MHz is not demonstrated for the whole block. ``make synth`` times the
-  data pins of the netlist before placement. Recovery and removal at the
-  reset pins are not timed there, and every net that drives more than 16
-  pins (7,185 of them) is given the load of 16 pins instead of its
-  unbuffered load, because placement buffers it. The delay of those buffer
-  trees is not counted. On that basis every unit meets setup at 2.5 ns, with
-  904 ps of slack at the least (``eul_csr``, from ``paddr_i``). After
-  placement and clock tree synthesis, ``eul_tcs``, ``eul_trk``, ``eul_csr``
-  and the muon-shaped ``eul_srt`` meet setup at 2.5 ns, and ``eul_muo``
-  meets it after global placement
-  (``doc/timing.rst``). ``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet``,
-  ``eul_sum``, ``eul_gdl`` and the e/gamma and jet sorters have not been
-  through the flow.
-* Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at
-  -15.6 ps at the fast corner on flop-to-macro write data, and a hold margin
-  of 30 ps ran out of hold buffers. ``eul_trk`` keeps eight register-file
-  write-data endpoints at -5 to -7 ps at the slow corner after clock tree
-  synthesis. No unit other than ``eul_daq`` has been routed.
-* Some stages hold more than one adder and a select: the four-tower
-  carry-save add in the first stage of ``eul_jet`` and ``eul_sum``, the 32-bit
-  add of MET squared and MHT squared and the 32-bit threshold compares in
-  ``eul_sum``, the CRC update and compare in one stage of ``eul_lnk``, and the
-  gain multiply with saturation in ``eul_cal``. In ``eul_muo`` the 8-bit
-  pair differences share a stage with their window compares, and the three
-  super-towers of a muon are selected and added in one stage. Before
-  placement ``make synth`` gives every one of these units positive setup
-  slack. The placed result of ``eul_muo`` was taken before its two stages
-  were merged.
+* 400 MHz is not demonstrated for the whole block as one placed design.
+  ``make synth`` times the data pins of the netlist before placement.
+  Recovery and removal at the reset pins are not timed there, and every net
+  that drives more than 16 pins is given the load of 16 pins, because
+  placement buffers it, so the delay of those buffer trees is not counted.
+  On that basis every unit meets setup at 2.5 ns, with 904 ps of slack at
+  the least (``eul_csr``, from ``paddr_i``). After placement and clock tree
+  synthesis (``make pnr UNIT=<unit>``, ``doc/timing.rst``), ``eul_tcs``,
+  ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
+  setup at 2.5 ns, and ``eul_muo`` meets it after global placement.
+  ``eul_lnk``, ``eul_cal``, ``eul_jet`` and ``eul_egc`` meet it in runs with
+  fewer columns, blocks or lanes than the full unit, which leave out the
+  area, wire length and buffer trees of the rest. ``eul_gdl`` was run by its
+  pair unit and one condition engine, which meet setup with +680.5 ps and
+  +856.8 ps and leave out the tables, the algorithm units, 15 engines and
+  the wiring between them. The e/gamma and jet sorters have not been through
+  the flow, because even their six-output shapes (45,615 and 28,258 cells)
+  did not fit the time available.
+* Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at -15.6 ps
+  at the fast corner on flop-to-macro write data, and a hold margin of 30 ps
+  ran out of hold buffers. After clock tree synthesis ``eul_trk`` keeps
+  eight register-file write-data endpoints at -5 to -7 ps at the slow
+  corner, and the reduced ``eul_lnk`` and ``eul_cal`` keep input-to-register
+  paths at up to -10.8 ps and -13.0 ps there. ``eul_sum``, ``eul_jet``,
+  ``eul_egc`` and the ``eul_gdl`` pair unit miss by 0.4 ps or less. No unit
+  other than ``eul_daq`` has been routed.
+* The stages once argued from adder delays are measured at the slow corner
+  after clock tree synthesis. The four-tower add has +995 ps of setup slack
+  in ``eul_sum`` (+1,073 ps in ``eul_jet``), the MET squared and MHT squared
+  adds +989 ps and +943 ps, and the 32-bit threshold compares +647 ps, which
+  is the worst path of ``eul_sum``. In ``eul_lnk`` the CRC update has +1,065
+  ps, and the registers that take the CRC compare have +724 ps on a path
+  from the timebase. The gain multiply with saturation of ``eul_cal`` has
+  +1,126 ps.
+* In ``eul_muo`` the pair closeness compares and the three super-towers of
+  a muon each share one stage since the area savings. ``make synth`` gives
+  the unit positive setup slack before placement, and its placed result was
+  taken before these changes.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
   by ``make synth``. The block total (124,525, with pair conditions

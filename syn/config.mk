@@ -47,5 +47,14 @@ ifeq ($(UNIT),eul_gdl_eng)
 export CORE_UTILIZATION = 10
 endif
 
+# the reduced runs of eul_lnk and eul_cal keep every port of the full unit,
+# which needs a die perimeter of 691 um and 555 um
+ifeq ($(UNIT),eul_lnk)
+export CORE_UTILIZATION = 15
+endif
+ifeq ($(UNIT),eul_cal)
+export CORE_UTILIZATION = 30
+endif
+
 export PLACE_DENSITY = 0.60
 export NUM_CORES := $(shell nproc)

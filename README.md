@@ -87,10 +87,14 @@ counter pipeline of `eul_tcs` have testbenches of their own (`dv/srt`,
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
-| L1A latency | 96 cycles on every crossing of every test | at most 100, constant | `make test` |
-| regression | 85 top-level runs of 19 tests, the harness build and 4 unit testbenches: 90 passed, 0 failed | all pass | `make test` |
+| L1A latency | 96 cycles on every crossing of every test, also asserted at the pins | at most 100, constant | `make test` |
+| regression | 122 top-level runs of 31 tests, the harness build and 5 unit testbenches: 128 passed, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
-| line and branch coverage, after exclusions | 100.0% of lines, 99.5% of branches | 90% | `make coverage` |
-| flip-flops outside RAM macros | 114,611 | under 150,000 | `make synth` |
-| setup at 2.5 ns after placement and clock tree | met by `eul_tcs`, `eul_trk`, `eul_csr`, `eul_srt` (muon shape), `eul_daq` (routed); other units not run (`doc/timing.rst`) | 400 MHz | `make pnr UNIT=<unit>` |
-| hold | not closed: `eul_daq` -15.6 ps routed, `eul_trk` -7.2 ps after clock tree | 0 | `make pnr UNIT=<unit>` |
+| line and branch coverage, after exclusions | COVERAGE_FIGURE | 90% | `make coverage` |
+| cover points of the test plan | COVER_FIGURE | all hit | `make coverage` |
+| formal proofs | FORMAL_FIGURE | all pass | `make formal` |
+| mutants (deliberate test bugs on copies of the RTL) | MUTANT_FIGURE | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
+| flip-flops outside RAM macros | 124,525 (pair conditions add 10,863 in `eul_gdl`, rate counters 206 in `eul_tcs`) | under 150,000 | `make synth` |
+| setup at 2.5 ns after placement and clock tree | TIMING_FIGURE | 400 MHz | `make pnr UNIT=<unit>` |
+| hold | HOLD_FIGURE | 0 | `make pnr UNIT=<unit>` |
+| gate-level checks | not completed: the million-cell netlist needs more memory than was free (`doc/known_issues.rst`) | pass | `make gls`, `make gls-reset` |
