@@ -23,11 +23,11 @@ Targets not yet met or not yet measured
   placed design. After placement and clock tree synthesis, ``eul_tcs``,
   ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
   setup at 2.5 ns, and ``eul_muo`` meets it after global placement.
-  ``eul_lnk``, ``eul_cal``, ``eul_jet`` and ``eul_egc`` meet it in runs with
-  fewer columns, blocks or lanes than the full unit, which leave out the
-  area, wire length and buffer trees of the rest (``doc/timing.rst``).
-  ``eul_gdl`` and the e/gamma and jet sorters have not been through the
-  flow.
+  ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc`` and the jet sorter meet
+  it in runs with fewer columns, blocks, lanes or list entries than the full
+  unit, which leave out the area, wire length and buffer trees of the rest
+  (``doc/timing.rst``). ``eul_gdl`` and the e/gamma sorter have not been
+  through the flow.
 * Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at -15.6 ps
   at the fast corner on flop-to-macro write data, and a hold margin of 30 ps
   ran out of hold buffers. After clock tree synthesis ``eul_trk`` keeps

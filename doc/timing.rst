@@ -132,6 +132,12 @@ Reduced runs.
      - 0.00
      - −0.37
      - setup met, hold missed by 0.4 ps at WC
+   * - ``eul_srt`` (jet shape, reduced)
+     - 31,353
+     - +1,230.1
+     - +0.01
+     - +0.38
+     - met
 
 Every unit in the table meets setup at 2,500 ps. The misses are all hold. In
 the runs added here they are 1.3 ps or less at BC. At WC, ``eul_lnk`` and
@@ -253,6 +259,18 @@ The worst path of each check:
      - hold, WC
      - input ``row_i[1300]``
      - ``em[1290]``
+   * - ``eul_srt`` (jet)
+     - setup, WC
+     - ``gen_merge.u_final.tag_o[13]`` flop
+     - output ``out_tag_o[13]``
+   * - ``eul_srt`` (jet)
+     - hold, BC
+     - ``gen_merge.u_final.item_o[132]``
+     - ``gen_merge.u_final.item_o[132]``
+   * - ``eul_srt`` (jet)
+     - hold, WC
+     - input ``in_item_i[331]``
+     - ``u_row.s1_item_q[331]``
 
 The ``eul_muo`` run was stopped during the resizing step that follows global
 placement, so its figures were read from ``3_3_place_gp.odb`` with
@@ -316,6 +334,11 @@ unit, so their paths read somewhat optimistic.
      - ``NumBuiltBlocks 4``
      - 28,363
      - blocks 4 to 31 and the column logic that only they use
+   * - ``eul_srt`` (jet shape)
+     - 73,411
+     - ``NumIn 16 NumOut 6 NumInRows 10 ItemW 26 KeyW 16 OutCycle 23``
+     - 28,258
+     - list entries 6 to 11 of the three running lists and of the final merge, so the merge compares are 6 by 6 instead of 12 by 12 and its counts one bit narrower
 
 The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
 which by design has no register of its own: the input ``lane_en_i`` through
@@ -324,6 +347,10 @@ delays of the constraints. With 76 lane terms in place of 16 the AND gains
 about one gate level, so this path is the one to watch in a full run. The
 next worst path (+644.7 ps) runs from the timebase phase through the
 bad-phase select and the lane's take-part flag to the payload register.
+
+The jet sorter is reduced through its own ``NumOut`` parameter instead, with
+6 list entries in place of 12, so its output port is narrower too. Its row
+stage, which compares and ranks the 16 inputs, is built in full.
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 7,201 and 5,786 pins, so ``syn/config.mk`` gives them core utilizations of
@@ -443,7 +470,7 @@ Units not run
      - Reason
    * - ``eul_gdl``
      - Not run. It is being rebuilt for the pair conditions.
-   * - ``eul_srt`` (e/gamma and jet shapes)
-     - Not run. At full shape they are 73,411 (jet) and more cells after synthesis. The reduced shape with six outputs is 28,258 cells for the jet sorter and still 45,615 for the e/gamma sorter, whose 32-input compare stage dominates. Neither reduced shape could be run in the time available.
+   * - ``eul_srt`` (e/gamma shape)
+     - Not run. The reduced shape with six outputs is still 45,615 cells after synthesis, because its 32-input compare stage dominates, and a narrower run could not be made in the time available.
    * - ``eul_daq``
      - Not run to clock tree synthesis with default settings. Its routed result is given above.
