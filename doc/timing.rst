@@ -471,6 +471,6 @@ Units not run
    * - ``eul_gdl``
      - Not run. It is being rebuilt for the pair conditions.
    * - ``eul_srt`` (e/gamma shape)
-     - Not run. The reduced shape with six outputs is still 45,615 cells after synthesis, because its 32-input compare stage dominates, and a narrower run could not be made in the time available.
+     - Not run. The reduced shape with six outputs is still 45,615 cells after synthesis, because its 32-input compare stage dominates. A narrower run has not been made yet.
    * - ``eul_daq``
      - Not run to clock tree synthesis with default settings. Its routed result is given above.
