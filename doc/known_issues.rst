@@ -19,14 +19,16 @@ Targets not yet met or not yet measured
   synthesis (``make pnr UNIT=<unit>``, ``doc/timing.rst``), ``eul_tcs``,
   ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
   setup at 2.5 ns, and ``eul_muo`` meets it after global placement.
-  ``eul_lnk``, ``eul_cal``, ``eul_jet`` and ``eul_egc`` meet it in runs with
-  fewer columns, blocks or lanes than the full unit, which leave out the
-  area, wire length and buffer trees of the rest. ``eul_gdl`` was run by its
-  pair unit and one condition engine, which meet setup with +680.5 ps and
-  +856.8 ps and leave out the tables, the algorithm units, 15 engines and
-  the wiring between them. The e/gamma and jet sorters have not been through
-  the flow, because even their six-output shapes (45,615 and 28,258 cells)
-  did not fit the time available.
+  ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc`` and the jet sorter meet
+  it in runs with fewer columns, blocks, lanes or list entries than the full
+  unit, which leave out the area, wire length and buffer trees of the rest.
+  The worst path of the reduced ``eul_lnk`` (+233.5 ps, ``lane_en_i`` through
+  the link-ready AND) will lose about one gate level in the full unit, whose
+  AND has 76 terms instead of 16. ``eul_gdl`` was run by its pair unit and
+  one condition engine, which meet setup with +680.5 ps and +856.8 ps and
+  leave out the tables, the algorithm units, 15 engines and the wiring
+  between them. The e/gamma sorter has not been through the flow, because
+  even its six-output shape (45,615 cells) did not fit the time available.
 * Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at -15.6 ps
   at the fast corner on flop-to-macro write data, and a hold margin of 30 ps
   ran out of hold buffers. After clock tree synthesis ``eul_trk`` keeps
