@@ -61,5 +61,5 @@ bind eul_trk eul_cover_trk u_cover (
     .row_valid_i(w_vld_q),
     .row_first_i(w_first_q),
     .flag_i     (w_flag_q),
-    .list_i     (list_q)
+    .list_i     (eg_list_i.eg)
 );
