@@ -345,9 +345,9 @@ Area
 Least area is the rule for the block. ``make synth`` maps the design onto
 the ASAP7 RVT cells of the slow corner, leaving out the cells that the
 platform keeps out of the OpenROAD flow, and adds up the Liberty areas of
-the standard cells and of the RAM macros in every unit. The block comes to
-153,727 µm², of which 21,865 µm² are 214 RAM macros. Three units take
-half of it:
+the standard cells and of the RAM macros in every unit. With pair
+conditions and rate counters the block comes to 174,913 µm², of which
+21,865 µm² are 214 RAM macros. Three units take 55% of it:
 
 .. list-table::
    :header-rows: 1
@@ -358,36 +358,42 @@ half of it:
      - Macro area (µm²)
      - Total (µm²)
      - Share of block
+   * - ``eul_gdl``
+     - 23,300
+     - 39,439
+     - 6,593
+     - 46,032
+     - 26.3%
    * - ``eul_egc``
      - 29,000
      - 26,811
      - 0
      - 26,811
-     - 17.4%
-   * - ``eul_gdl``
-     - 12,557
-     - 18,910
-     - 7,582
-     - 26,492
-     - 17.2%
+     - 15.3%
    * - ``eul_cal``
      - 16,456
-     - 20,562
+     - 20,588
      - 2,967
-     - 23,529
-     - 15.3%
+     - 23,555
+     - 13.5%
 
-In ``eul_egc`` flops take 32% of the cell area. Both rings of a row, the
-ring sums of the row before and the partial 5x5 sums are held for all 64
-columns, and each of the 32 cluster blocks has a pipeline of its own. The
-rest is the ring-pair and window adders and the eight neighbour compares of
-every seed. In ``eul_gdl`` the 64 algorithm units take 64% of the cell
-area. Each engine cycle reads a 1,024-bit table row, so every table
-and bank needs 23 register-file tiles of 46 bits, 92 in all, and only 8 of
-the 32 rows of a tile are used. Flops would cost more area for the same
-bits. In ``eul_cal`` flops take 23% of the cell area. The logic holds the
-256 gain multiplies of a row, and the tower codes wait four stages (8,192
-flops) for the ring occupancy count.
+In ``eul_gdl`` the pair kinematics and the pair slots of the 16 condition
+engines are most of the growth from the earlier 26,492 µm². Each engine
+holds 16 pair slots, each with a select of the kinematics and six window
+compares, and the pair unit holds 21 multipliers and the 66 pairs of a
+crossing (3,102 flops). The condition and algorithm tables take 80
+register-file tiles. In ``eul_egc`` flops take 32% of the cell area. Both
+rings of a row, the ring sums of the row before and the partial 5x5 sums are
+held for all 64 columns, and each of the 32 cluster blocks has a pipeline of
+its own. The rest is the ring-pair and window adders and the eight neighbour
+compares of every seed. In ``eul_cal`` flops take 23% of the cell area. The
+logic holds the 256 gain multiplies of a row, and the tower codes wait four
+stages (8,192 flops) for the ring occupancy count.
+
+The engine pair slots are the first place to look for a saving. Streaming
+the pairs of a condition over two engine cycles, or sharing the window
+compares between engines, would cut them, at the cost of a longer condition
+schedule. Neither has been tried.
 
 Flops without a reset are mapped onto ``DFFHQNx1`` and flops with an
 asynchronous reset onto ``DFFASRHQNx1``, which is 30% larger. ``DFFHQx4``,
