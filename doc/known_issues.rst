@@ -14,7 +14,7 @@ Targets not yet met or not yet measured
   Recovery and removal at the reset pins are not timed there, and every net
   that drives more than 16 pins is given the load of 16 pins, because
   placement buffers it, so the delay of those buffer trees is not counted.
-  On that basis every unit meets setup at 2.5 ns, with 904 ps of slack at
+  On that basis every unit meets setup at 2.5 ns, with 828 ps of slack at
   the least (``eul_csr``, from ``paddr_i``). After placement and clock tree
   synthesis (``make pnr UNIT=<unit>``, ``doc/timing.rst``), ``eul_tcs``,
   ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
