@@ -158,5 +158,11 @@ Sign-off runs
   is judged, but the two builds are not otherwise compared.
 * ``make coverage`` enforces the 90% figure on the totals of lines and
   branches. A unit below it is flagged in the report but does not fail the
-  run, and none is below it at present. Toggle, expression and FSM coverage
-  are not measured.
+  run. ``eul_gdl_pair`` (87.5% of lines, 74.3% of branches) and
+  ``eul_gdl_eng`` (82.5% of lines) are below it. The uncovered points of
+  ``eul_gdl_pair`` are in the constant functions that place the pairs on
+  lanes and slots, which run only during elaboration. Those of
+  ``eul_gdl_eng`` are the arms of ``pair_class`` that end in ``return``,
+  which Verilator counts as zero, as it did for ``eul_cal`` before its
+  functions were given one return each. Neither has been excluded or
+  restructured yet. Toggle, expression and FSM coverage are not measured.

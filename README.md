@@ -95,6 +95,8 @@ counter pipeline of `eul_tcs` have testbenches of their own (`dv/srt`,
 | formal proofs | FORMAL_FIGURE | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | MUTANT_FIGURE | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
 | flip-flops outside RAM macros | 124,525 (pair conditions add 10,863 in `eul_gdl`, rate counters 206 in `eul_tcs`) | under 150,000 | `make synth` |
+| area | 174,913 µm² (153,048 µm² standard cells, 21,865 µm² in 214 RAM macros) | least area | `make synth` |
+| setup at 2.5 ns before placement, data pins only | met by every unit, least slack 828 ps (`eul_csr`, `paddr_i` to `prdata_o`); buffer trees not counted | 400 MHz | `make synth` |
 | setup at 2.5 ns after placement and clock tree | met by `eul_tcs`, `eul_trk`, `eul_csr`, `eul_sum`, `eul_srt` (muon shape) and `eul_daq` (routed), `eul_muo` after global placement; by `eul_lnk`, `eul_cal`, `eul_jet`, `eul_egc` and `eul_srt` (jet shape) at reduced sizes and by the `eul_gdl` pair unit and one engine (`doc/timing.rst`); e/gamma sorter not run | 400 MHz | `make pnr UNIT=<unit>` |
 | hold | not closed: `eul_daq` -15.6 ps routed; after clock tree `eul_cal` (reduced) -13.0 ps, `eul_lnk` (reduced) -10.8 ps, `eul_trk` -7.2 ps, others within 0.4 ps | 0 | `make pnr UNIT=<unit>` |
 | gate-level checks | not completed: the million-cell netlist needs more memory than was free (`doc/known_issues.rst`) | pass | `make gls`, `make gls-reset` |
