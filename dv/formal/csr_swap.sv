@@ -103,6 +103,11 @@ module csr_swap
     end
   end
 
+  logic rate_req;
+  logic [eul_csr_pkg::RateWordW-1:0] rate_word;
+  tbl_rsp_t rate_rsp;
+  logic rate_ready;
+
   eul_csr u_csr (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
@@ -139,7 +144,12 @@ module csr_swap
       .lnk_ready_i    (lnk_ready_i),
       .tcs_status_i   (tcs_status),
       .derand_busy_i  (derand_busy_i),
-      .records_i      (records_i)
+      .records_i      (records_i),
+      .rate_req_o     (rate_req),
+      .rate_word_o    (rate_word),
+      .rate_rsp_i     (rate_rsp),
+      .rate_ready_i   (rate_ready),
+      .err_cnt_clear_o()
   );
 
   eul_tcs u_tcs (
@@ -162,7 +172,11 @@ module csr_swap
       .l1a_accept_o  (l1a_accept),
       .l1a_xnum_o    (l1a_xnum),
       .l1a_algo_o    (l1a_algo),
-      .status_o      (tcs_status)
+      .status_o      (tcs_status),
+      .rate_req_i    (rate_req),
+      .rate_word_i   (rate_word),
+      .rate_rsp_o    (rate_rsp),
+      .rate_ready_o  (rate_ready)
   );
 
   // crossings and markers as the specification takes them from the pins
@@ -323,9 +337,13 @@ module csr_swap
       assert ((u_csr.swap_state_q != '0) == pend_q);
       assert (!(cal_tbl_req.req || gdl_tbl_req.req) || (!pend_q && psel_q && !pready_q));
       assert (!(cal_tbl_req.req && gdl_tbl_req.req));
+      assert (!rate_req || (psel_q && !pready_q && paddr_q[15:12] == PageRate));
+      assert (!rate_req || !(cal_tbl_req.req || gdl_tbl_req.req));
+      assert (rate_req || u_tcs.u_rate.rd_state_q == '0);
       assert (!(cal_tbl_req.req || gdl_tbl_req.req) ||
               (paddr_q[15:14] == 2'b01 && !u_csr.reg_access_q));
-      assert (!pready || u_csr.reg_access_q || paddr_q[15:14] == 2'b01);
+      assert (!pready || u_csr.reg_access_q || paddr_q[15:14] == 2'b01 ||
+              paddr_q[15:12] == PageRate);
       if (psel_i && penable_i) begin
         assert (setup_status_q == (!pwrite_i && paddr_i[15:2] == 14'(AddrStatus >> 2)));
         assert (!setup_err_q || pready);

@@ -60,7 +60,11 @@ module tcs_counters
       .l1a_accept_o  (l1a_accept),
       .l1a_xnum_o    (l1a_xnum),
       .l1a_algo_o    (l1a_algo),
-      .status_o      (status)
+      .status_o      (status),
+      .rate_req_i    (1'b0),
+      .rate_word_i   ('0),
+      .rate_rsp_o    (),
+      .rate_ready_o  ()
   );
 
   // crossings that want an accept, and the counts seen one cycle back

@@ -6,7 +6,7 @@ depth 14
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS eul_pkg.sv eul_ram_1r1w.sv eul_tcs_rules.sv eul_tcs.sv tcs_rules.sv --top tcs_rules
+read_slang -DSYNTHESIS eul_pkg.sv eul_ram_1r1w.sv eul_tcs_rules.sv eul_tcs_rate.sv eul_tcs.sv tcs_rules.sv --top tcs_rules
 prep -top tcs_rules
 
 [files]
@@ -14,5 +14,6 @@ rtl/eul_assert.svh
 rtl/eul_pkg.sv
 rtl/eul_ram_1r1w.sv
 rtl/eul_tcs_rules.sv
+rtl/eul_tcs_rate.sv
 rtl/eul_tcs.sv
 dv/formal/tcs_rules.sv

@@ -69,7 +69,11 @@ module tcs_rules
       .l1a_accept_o  (l1a_accept),
       .l1a_xnum_o    (l1a_xnum),
       .l1a_algo_o    (l1a_algo),
-      .status_o      (status)
+      .status_o      (status),
+      .rate_req_i    (1'b0),
+      .rate_word_i   ('0),
+      .rate_rsp_o    (),
+      .rate_ready_o  ()
   );
 
   // accepts of the latest decided crossings, bit j for the crossing j + 1 back
