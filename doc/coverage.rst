@@ -122,75 +122,79 @@ the frame ends. The counts are those of the run given under Results.
    * - ``EgSeamTie``
      - ``eul_egc``
      - seed at column 63 beside an equal EM tower at column 0 of its ring
-     - 634
+     - 600
    * - ``JetSeamTie``
      - ``eul_jet``
      - peak at super-tower column 31 beside an equal central sum at column 0
-     - 9829
+     - 16549
    * - ``EgRingFirst``
      - ``eul_egc``
      - e/gamma candidate in ring 0
-     - 4921
+     - 8538
    * - ``EgRingLast``
      - ``eul_egc``
      - e/gamma candidate in ring 19
-     - 2621
+     - 4454
    * - ``MarkerSwapBusy``
      - ``eul_top``
      - bank swap applied at a marker crossing while the derandomizer holds
        six records
-     - 10
+     - 28
    * - ``AllTracksInWindow``
      - ``eul_trk``
      - all 80 tracks of a crossing pass the quality cut and lie in the
        window of one valid cluster
-     - 148
+     - 150
    * - ``ResyncMidOrbit``
      - ``eul_tcs``
      - resync applied at a crossing other than a marker crossing while
        trigger-enable is high
-     - 62
+     - 118
    * - ``CalCrcError``, ``TrkCrcError``, ``MuoCrcError``
      - ``eul_lnk``
      - locked frame with a CRC error on a calorimeter, track or muon lane
-     - 19, 9, 6
+     - 20, 10, 9
    * - ``CalSlipError``, ``TrkSlipError``, ``MuoSlipError``
      - ``eul_lnk``
      - locked frame with a crossing number other than the expected one
-     - 11, 7, 6
+     - 13, 6, 6
    * - ``CalStartError``, ``TrkStartError``, ``MuoStartError``
      - ``eul_lnk``
      - locked frame without its start flag
-     - 6, 6, 6
+     - 13, 8, 6
    * - ``CalValidError``, ``TrkValidError``, ``MuoValidError``
      - ``eul_lnk``
      - locked frame with a word sent with valid low
-     - 14, 7, 7
+     - 10, 7, 7
    * - ``RuleVeto0`` to ``RuleVeto3``
      - ``eul_tcs``
      - wanted accept at a decision while the rule is broken
-     - 8982, 2726, 1706, 614
+     - 9756, 2726, 1706, 614
    * - ``CondCountHolds``
      - ``eul_gdl_eng``
      - count condition (type 1) true
-     - 50849
+     - 202063
    * - ``CondSumBitHolds``
      - ``eul_gdl_eng``
      - sum-bit condition (type 2) true
-     - 24172
+     - 52605
    * - ``CondTrueHolds``
      - ``eul_gdl_eng``
      - true condition (type 3) true
-     - 38454
+     - 105252
+   * - ``CondPairHolds``
+     - ``eul_gdl``
+     - pair condition (type 4) true
+     - 51468
    * - ``StallFirstBeat``
      - ``eul_daq``
      - ``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low at the first beat
        of a record
-     - 3805
+     - 2822
    * - ``StallLastBeat``
      - ``eul_daq``
      - the same at the last beat
-     - 1218
+     - 1137
    * - ``JetPileupClamp``
      - ``eul_jet``
      - window occupancy of 512, so the pile-up bin is clamped at 15
@@ -202,11 +206,8 @@ the frame ends. The counts are those of the run given under Results.
      - 16
 
 A condition of type 0 can never be true, so it has no point.
-``CondPairHolds`` (a pair condition of type 4 true) is bound and measured,
-but it is kept in the pending list of ``dv/coverage.mk`` and not required,
-because pair conditions are not built and its count is 0. It is made a
-required point by moving its line to the required list once pair conditions
-are in the RTL.
+``CondPairHolds`` (a pair condition of type 4 true) is a required point
+like the others, with a count of 51468.
 
 The tests ``cover_pileup_clamp``, ``cover_phase_marks``, ``cover_swap_busy``,
 ``cover_rules`` and ``cover_tracks_window`` (``dv/tb/tests_cover.cpp``) give
@@ -217,11 +218,11 @@ test.
 Results
 -------
 
-Measured by ``make coverage`` on the 96 runs of the regression list, all
-of which passed. Before exclusions ``verilator_coverage`` reports 682 of 687
-line points and 823 of 830 branch points. After the exclusions below, all
-662 line points and all 801 branch points are hit (100.0% of each), and all
-30 required cover points are hit.
+Measured by ``make coverage`` on the 122 runs of the regression list, all
+of which passed. After the exclusions below, 743 of 753 line points
+(98.7%) and 954 of 973 branch points (98.0%) are hit, and all 31 required
+cover points are hit. ``eul_gdl_pair`` and ``eul_gdl_eng`` are below 90% as
+units, for the reasons given in the known-issues list.
 
 .. list-table::
    :header-rows: 1
@@ -233,6 +234,12 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - Branch points
      - Branches
      - Excluded
+   * - ``eul_pkg``
+     - 0/0
+     - -
+     - 0/0
+     - -
+     - 0
    * - ``eul_rst_sync``
      - 1/1
      - 100.0%
@@ -240,9 +247,9 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 100.0%
      - 0
    * - ``eul_ram_1r1w``
-     - 15/15
+     - 21/21
      - 100.0%
-     - 38/38
+     - 54/54
      - 100.0%
      - 2
    * - ``eul_ram_1rw``
@@ -250,6 +257,12 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 100.0%
      - 8/8
      - 100.0%
+     - 0
+   * - ``eul_lnk_pkg``
+     - 0/0
+     - -
+     - 0/0
+     - -
      - 0
    * - ``eul_lnk_time``
      - 3/3
@@ -262,7 +275,7 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 100.0%
      - 60/60
      - 100.0%
-     - 0
+     - 11
    * - ``eul_lnk``
      - 10/10
      - 100.0%
@@ -285,7 +298,7 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 18/18
      - 100.0%
      - 0/0
-     - none
+     - -
      - 0
    * - ``eul_egc``
      - 16/16
@@ -299,6 +312,12 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 28/28
      - 100.0%
      - 4
+   * - ``eul_sum_pkg``
+     - 0/0
+     - -
+     - 0/0
+     - -
+     - 0
    * - ``eul_sum_dot``
      - 32/32
      - 100.0%
@@ -320,7 +339,7 @@ line points and 823 of 830 branch points. After the exclusions below, all
    * - ``eul_muo``
      - 29/29
      - 100.0%
-     - 42/42
+     - 44/44
      - 100.0%
      - 4
    * - ``eul_srt_row``
@@ -348,22 +367,40 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 100.0%
      - 0
    * - ``eul_trk``
-     - 38/38
+     - 36/36
      - 100.0%
      - 42/42
      - 100.0%
      - 4
-   * - ``eul_gdl_tbl``
-     - 20/20
-     - 100.0%
-     - 40/40
-     - 100.0%
+   * - ``eul_gdl_pkg``
+     - 0/0
+     - -
+     - 0/0
+     - -
      - 0
+   * - ``eul_gdl_trig_pkg``
+     - 0/0
+     - -
+     - 0/0
+     - -
+     - 0
+   * - ``eul_gdl_tbl``
+     - 36/36
+     - 100.0%
+     - 64/64
+     - 100.0%
+     - 10
+   * - ``eul_gdl_pair``
+     - 21/24
+     - 87.5%
+     - 52/70
+     - 74.3%
+     - 4
    * - ``eul_gdl_eng``
-     - 18/18
-     - 100.0%
-     - 14/14
-     - 100.0%
+     - 33/40
+     - 82.5%
+     - 29/30
+     - 96.7%
      - 2
    * - ``eul_gdl_algo``
      - 8/8
@@ -372,9 +409,9 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 100.0%
      - 0
    * - ``eul_gdl``
-     - 27/27
+     - 34/34
      - 100.0%
-     - 36/36
+     - 46/46
      - 100.0%
      - 5
    * - ``eul_tcs_rules``
@@ -382,19 +419,31 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 100.0%
      - 22/22
      - 100.0%
+     - 8
+   * - ``eul_tcs_rate``
+     - 15/15
+     - 100.0%
+     - 32/32
+     - 100.0%
      - 0
    * - ``eul_tcs``
      - 22/22
      - 100.0%
-     - 42/42
+     - 44/44
      - 100.0%
-     - 0
+     - 9
    * - ``eul_daq``
      - 41/41
      - 100.0%
      - 75/75
      - 100.0%
-     - 13
+     - 29
+   * - ``eul_csr_pkg``
+     - 0/0
+     - -
+     - 0/0
+     - -
+     - 0
    * - ``eul_csr_bank``
      - 10/10
      - 100.0%
@@ -402,17 +451,23 @@ line points and 823 of 830 branch points. After the exclusions below, all
      - 100.0%
      - 0
    * - ``eul_csr``
-     - 20/20
+     - 23/23
      - 100.0%
      - 42/42
      - 100.0%
-     - 3
-   * - Total
-     - 662/662
-     - 100.0%
-     - 801/801
-     - 100.0%
-     - 54
+     - 20
+   * - ``eul_top``
+     - 0/0
+     - -
+     - 0/0
+     - -
+     - 15
+   * - total
+     - 743/753
+     - 98.7%
+     - 954/973
+     - 98.0%
+     - 144
 
 The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
 Only the top-level regression list is run.
@@ -486,8 +541,11 @@ excluded assertion-only points are not hit, as listed under Exclusions. The
 Run time
 --------
 
-``make coverage COVERAGE_JOBS=2`` from an empty ``build/coverage`` took
-18 min 26 s of wall time and 14 min 51 s of user CPU time, on an 8-core
+On the final design, with pair conditions and rate counters,
+``make coverage COVERAGE_JOBS=8`` took 9 min 20 s of wall time, beside a
+mutant run on the same machine. Before that, ``make coverage
+COVERAGE_JOBS=2`` from an empty ``build/coverage`` took 18 min 26 s of wall
+time and 14 min 51 s of user CPU time, on an 8-core
 machine that other jobs kept at a load average of about 24. The same
 target before the cover points and the five ``cover_`` tests were added
 took 11 min 55 s at a load average below 5.

@@ -90,9 +90,9 @@ counter pipeline of `eul_tcs` have testbenches of their own (`dv/srt`,
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins | at most 100, constant | `make test` |
 | regression | 122 top-level runs of 31 tests, the harness build and 5 unit testbenches: 128 passed, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
-| line and branch coverage, after exclusions | COVERAGE_FIGURE | 90% | `make coverage` |
-| cover points of the test plan | COVER_FIGURE | all hit | `make coverage` |
-| formal proofs | FORMAL_FIGURE | all pass | `make formal` |
+| line and branch coverage, after exclusions | 98.7% of lines (743/753), 98.0% of branches (954/973) | 90% | `make coverage` |
+| cover points of the test plan | 31 of 31 hit, including a pair condition true | all hit | `make coverage` |
+| formal proofs | 8 of 8 pass: 7 by k-induction, `daq_order` bounded at 48 cycles | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | MUTANT_FIGURE | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
 | flip-flops outside RAM macros | 124,525 (pair conditions add 10,863 in `eul_gdl`, rate counters 206 in `eul_tcs`) | under 150,000 | `make synth` |
 | area | 174,913 µm² (153,048 µm² standard cells, 21,865 µm² in 214 RAM macros) | least area | `make synth` |
