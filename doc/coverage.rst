@@ -183,7 +183,7 @@ the frame ends. The counts are those of the run given under Results.
      - true condition (type 3) true
      - 105252
    * - ``CondPairHolds``
-     - ``eul_gdl``
+     - ``eul_gdl_eng``
      - pair condition (type 4) true
      - 51468
    * - ``StallFirstBeat``
