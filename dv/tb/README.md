@@ -55,6 +55,7 @@ no wait state.
 | `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
 | `tests.cpp` | the named tests and the test table |
 | `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window, the rise of trigger-enable |
+| `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
 
@@ -145,6 +146,10 @@ so they fail against an RTL without pair conditions.
 | `pair_menus` | random menus mixing pair, count and sum conditions with vetoes, truth tables and fractional prescales under random traffic, with pair windows changed through swaps |
 | `swap_window` | shadow writes, table accesses and `STATUS` reads every few cycles through the swap copy window |
 | `trig_en_rise` | start-up with every largest skew from 0 to 12, a lane switched off or not, then a resync and a marker; fails unless the harness decided at least two rises of trigger-enable per start-up |
+| `cover_pileup_clamp`, `cover_phase_marks`, `cover_swap_busy`, `cover_rules`, `cover_tracks_window` | jet pile-up bin at its clamp, all ten bad-phase marks of a lane, a swap at a marker with six records held, each trigger rule vetoing, all 80 tracks in one cluster's window |
+| `trk_window_edges` | tracks on the last position inside and the first outside each bound of the track window and on the quality limit |
+| `csr_lane_words` | lane lock, error and mask words read after a fault on one lane of each word |
+| `rule_swap` | the window and count of rule 0 changed at every swap while every crossing asks for an accept |
 
 `lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
 clears the prescalers and counters while a resync holds the algorithms idle
