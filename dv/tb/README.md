@@ -112,12 +112,8 @@ window is a mismatch. Outside the window `pslverr_o` is compared exactly.
 
 ## Condition table layout
 
-`kLegacyCondLayout` in `env.h` selects the condition table layout of the tests
-that need no pair condition: the two-word layout (w = 2i + j, 256 words) that
-the RTL of this tree still takes, or the 192-bit layout of the specification
-(w = 8i + j, 1024 words). Every condition write goes through
-`Env::write_cond`, and `pairs` and `pair_menus` always use the 192-bit layout,
-so they fail against an RTL without pair conditions.
+Every condition write goes through `Env::write_cond`, which writes the six
+words of a 192-bit condition at w = 8i + j, as the specification gives them.
 
 ## Tests
 
