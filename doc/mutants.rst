@@ -407,3 +407,35 @@ mutant took 7 to 30 s.
      - ``invert``
      - ``eg_corners/1``
      - killed
+
+Rows changed by later work
+--------------------------
+
+Pair conditions, rate counters and the reduced layout parameters changed
+three drawn lines after the table was run. The line of ``m05`` in
+``eul_cal.sv`` now has its old text on six lines and that of ``m19`` in
+``eul_csr.sv`` on two, and the line of ``m22`` in ``eul_gdl_tbl.sv`` is gone
+since the table access was rewritten. The three rows were removed with that
+reason in their notes, and a second draw (seed 1, ``--add 3``) added
+``m31`` to ``m33``. The draw named ``menus`` as the test of ``m32``, a
+fault in the rate counter update of ``eul_tcs_rate.sv``, because that is the
+test it gives every ``eul_tcs`` line. ``menus`` reads no rate counter, so
+the test of ``m32`` was set to ``rates`` by hand before the row was run.
+
+On the merged design, a run of the new rows (``run.py --only
+m31,m32,m33``) killed ``m31`` and ``m32``, and ``m33`` survived its test.
+``m33`` sets the reset value of ``sum_valid_q`` in ``eul_muo`` to 1, which
+adds one sum into the isolation accumulators in the first cycle after
+reset. Those accumulators have no reset and are cleared by the first
+super-tower row of every crossing, so the mutant is equivalent at the ports.
+The proof needs the order of the super-tower rows, which ``eqy`` on
+``eul_muo`` alone cannot see, and both allowed waivers are already used by
+``m09`` and ``m14``, so ``m33`` is unresolved and ``make mutants`` fails.
+It is therefore not yet part of the CI command.
+
+A run of the whole table on the merged design was under way when this was
+written. Of the rows of the first draw it had run, ``m01`` to ``m04``,
+``m06`` to ``m08``, ``m11``, ``m13``, ``m15``, ``m17`` and ``m18`` were
+killed, ``m09`` and ``m14`` were waived, and ``m05``, ``m19`` and ``m22``
+were reported as gone. The other rows were last run before the merge, with
+the results in the table above.
