@@ -154,8 +154,8 @@ Sign-off runs
   super-tower row of every crossing, but ``eqy`` on one unit cannot prove
   that, and the two allowed waivers are taken, so the target fails
   (``doc/mutants.rst``). Of the rows of the first draw, ``m10``, ``m12``,
-  ``m16``, ``m20``, ``m21`` and ``m23`` to ``m30`` were last run before pair
-  conditions and rate counters were merged.
+  ``m16`` and ``m27`` to ``m30`` were last run before pair conditions and
+  rate counters were merged.
 * Two mutants are waived as equivalent without a proof, because each one
   rests on the timing between two units: ``m09`` (reset value of
   ``done_set_q`` in ``eul_muo``) and ``m14`` (load condition of the

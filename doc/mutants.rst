@@ -435,7 +435,7 @@ It is therefore not yet part of the CI command.
 
 A run of the whole table on the merged design was under way when this was
 written. Of the rows of the first draw it had run, ``m01`` to ``m04``,
-``m06`` to ``m08``, ``m11``, ``m13``, ``m15``, ``m17`` and ``m18`` were
-killed, ``m09`` and ``m14`` were waived, and ``m05``, ``m19`` and ``m22``
+``m06`` to ``m08``, ``m11``, ``m13``, ``m15``, ``m17``, ``m18``, ``m20``,
+``m21`` and ``m23`` to ``m26`` were killed, ``m09`` and ``m14`` were waived, and ``m05``, ``m19`` and ``m22``
 were reported as gone. The other rows were last run before the merge, with
 the results in the table above.
