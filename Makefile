@@ -93,7 +93,7 @@ endif
 # harness sources come from dv/tb.mk above
 GLS_DIR := $(BUILD)/gls
 GLS_NETLIST := $(SYN_DIR)/netlist.v
-GLS_MACROS := $(addprefix dv/gls/,$(addsuffix .v,$(MACROS)))
+GLS_MACROS := $(addprefix dv/gls/,$(addsuffix .v,$(MACROS))) dv/gls/gls_ram.v dv/gls/gls_regfile.v
 GLS_TEST ?= smoke
 GLS_SEED ?= 1
 GLS_JOBS ?= 2

@@ -7,21 +7,17 @@ module fakeram7_256x32 (
     output wire [31:0] rd_out
 );
 
-  reg [31:0] mem     [0:255];
-  reg [31:0] rdata_q;
-  reg        read_q;
-
-  always @(posedge clk) begin
-    read_q <= ce_in && !we_in;
-    if (ce_in && we_in) begin
-      mem[addr_in] <= wd_in;
-    end
-    if (ce_in && !we_in) begin
-      rdata_q <= mem[addr_in];
-    end
-  end
-
-  // read data is defined only in the cycle after a read
-  assign rd_out = read_q ? rdata_q : {32{1'bx}};
+  gls_ram #(
+      .DEPTH (256),
+      .ADDR_W(8),
+      .WIDTH (32)
+  ) u_ram (
+      .clk    (clk),
+      .ce_in  (ce_in),
+      .we_in  (we_in),
+      .addr_in(addr_in),
+      .wd_in  (wd_in),
+      .rd_out (rd_out)
+  );
 
 endmodule

@@ -10,25 +10,20 @@ module fakeregfile_64x64 (
     output wire [63:0] rdata_out
 );
 
-  reg [63:0] mem     [0:63];
-  reg [63:0] rdata_q;
-  reg        read_q;
-
-  // a write lands after a read of the same edge, so the read sees the old word
-  always @(posedge wclk) begin
-    if (wen_in) begin
-      mem[waddr_in] <= (mem[waddr_in] & ~wmask_in) | (wdata_in & wmask_in);
-    end
-  end
-
-  always @(posedge rclk) begin
-    read_q <= ren_in;
-    if (ren_in) begin
-      rdata_q <= mem[raddr_in];
-    end
-  end
-
-  // read data is defined only in the cycle after a read
-  assign rdata_out = read_q ? rdata_q : {64{1'bx}};
+  gls_regfile #(
+      .DEPTH (64),
+      .ADDR_W(6),
+      .WIDTH (64)
+  ) u_regfile (
+      .rclk     (rclk),
+      .wclk     (wclk),
+      .ren_in   (ren_in),
+      .raddr_in (raddr_in),
+      .wen_in   (wen_in),
+      .waddr_in (waddr_in),
+      .wdata_in (wdata_in),
+      .wmask_in (wmask_in),
+      .rdata_out(rdata_out)
+  );
 
 endmodule
