@@ -2,7 +2,12 @@
 
 module eul_daq
   import eul_pkg::*;
-(
+#(
+    parameter int unsigned Records = NumRecords,
+    parameter int unsigned Beats   = RecordBeats,
+    parameter int unsigned BusyAt  = BusyRecords,
+    parameter int unsigned Slots   = NumSlots
+) (
     input  logic                     clk_i,
     input  logic                     rst_ni,
     input  tvec_t                    tvec_i,
@@ -19,16 +24,17 @@ module eul_daq
   // record geometry
   localparam int unsigned BeatsPerWord = 4;
   localparam int unsigned WordW = BeatsPerWord * AxiDataW;
-  localparam int unsigned RecordWords = RecordBeats / BeatsPerWord;
+  localparam int unsigned ImageWords = RecordBeats / BeatsPerWord;
+  localparam int unsigned RecordWords = Beats / BeatsPerWord;
   localparam int unsigned WordIdxW = $clog2(RecordWords);
-  localparam int unsigned SlotW = $clog2(NumSlots);
-  // slots sit eight words apart so that the address is {slot, word}, which
-  // leaves two words of every slot and the top four slots unused
+  localparam int unsigned SlotW = $clog2(Slots);
+  // slots sit a power of two words apart so that the address is {slot, word};
+  // the product leaves two words of every slot and the top four slots unused
   localparam int unsigned RamAddrW = SlotW + WordIdxW;
   localparam int unsigned RamDepth = 1 << RamAddrW;
   localparam int unsigned ErrHiW = NumLanes - NumCalLanes;
-  localparam int unsigned RecCntW = $clog2(NumRecords + 1);
-  localparam int unsigned RecPtrW = $clog2(NumRecords);
+  localparam int unsigned RecCntW = $clog2(Records + 1);
+  localparam int unsigned RecPtrW = $clog2(Records);
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
   localparam int unsigned BeatIdxW = $clog2(BeatsPerWord);
   localparam logic [BeatIdxW-1:0] LastBeat = BeatIdxW'(BeatsPerWord - 1);
@@ -39,6 +45,21 @@ module eul_daq
   localparam int unsigned ErrPtrW = $clog2(ErrDepth);
   localparam int unsigned PendDepth = (L1aLatency - TVector) / CyclesPerXing + 2;
   localparam int unsigned PendPtrW = $clog2(PendDepth);
+
+  // record pointers wrap by overflow, and every record held and every crossing
+  // awaiting its decision may own a slot
+  if (Beats % BeatsPerWord != 0 || RecordWords < 2 || RecordWords > ImageWords) begin : gen_bad_beats
+    $error("eul_daq: Beats must be two to six whole words");
+  end
+  if (Records < 2 || Records > 8 || (Records & (Records - 1)) != 0) begin : gen_bad_records
+    $error("eul_daq: Records must be a power of two from 2 to 8");
+  end
+  if (BusyAt < 1 || BusyAt > Records) begin : gen_bad_busy
+    $error("eul_daq: BusyAt outside 1 to Records");
+  end
+  if (Slots < Records + PendDepth) begin : gen_bad_slots
+    $error("eul_daq: fewer slots than records and pending crossings");
+  end
 
   // two words in the output buffer cover the read latency at full rate
   localparam int unsigned BufWords = 2;
@@ -104,7 +125,7 @@ module eul_daq
   logic err_pop;
 
   // slots and crossings awaiting their decision
-  logic [NumSlots-1:0] free_q;
+  logic [Slots-1:0] free_q;
   logic [SlotW-1:0] free_slot;
   logic free_any;
   pend_entry_t [PendDepth-1:0] pend_q;
@@ -125,11 +146,12 @@ module eul_daq
   logic [AxiDataW-1:0] err_lo_q;
   logic hdr_valid_q;
   header_t hdr_q;
-  word_t [RecordWords-1:0] body;
+  word_t [ImageWords-1:0] body;
+  word_t burst_data;
   word_t head_word;
 
   // record queue and reads
-  logic [NumRecords-1:0][SlotW-1:0] rec_q;
+  logic [Records-1:0][SlotW-1:0] rec_q;
   logic [RecPtrW-1:0] rec_wr_q;
   logic [RecPtrW-1:0] rec_rd_q;
   logic [RecCntW-1:0] rec_cnt_q;
@@ -202,7 +224,7 @@ module eul_daq
   always_comb begin
     free_slot = '0;
     free_any  = 1'b0;
-    for (int s = NumSlots - 1; s >= 0; s--) begin
+    for (int s = Slots - 1; s >= 0; s--) begin
       if (free_q[s]) begin
         free_slot = SlotW'(s);
         free_any  = 1'b1;
@@ -231,7 +253,7 @@ module eul_daq
   assign pend_head = pend_q[pend_rd_q];
   assign dec_take = decision_i.valid && (pend_cnt_q != '0);
   assign dec_keep = dec_take && pend_head.has_slot && decision_i.accept
-                  && (held_q < RecCntW'(NumRecords));
+                  && (held_q < RecCntW'(Records));
   assign dec_drop = dec_take && pend_head.has_slot && !dec_keep;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -301,8 +323,15 @@ module eul_daq
     head_word[3][ErrHiW-1:0] = hdr_q.err_hi;
   end
 
-  // body words go out over the five cycles after the vector, while eul_gdl
-  // still holds it, so the vector is never copied
+  // a shortened record keeps its first words and ends with the sums word
+  if (RecordWords == ImageWords) begin : gen_full_image
+    assign burst_data = body[burst_word_q];
+  end else begin : gen_short_image
+    assign burst_data = (burst_word_q == LastWord) ? body[ImageWords-1] : body[burst_word_q];
+  end
+
+  // body words go out over the cycles after the vector, while eul_gdl still
+  // holds it, so the vector is never copied
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       burst_q      <= 1'b0;
@@ -365,7 +394,7 @@ module eul_daq
 
   always_ff @(posedge clk_i) begin
     if (wr_body) begin
-      ram_wdata_q <= body[burst_word_q];
+      ram_wdata_q <= burst_data;
     end else if (wr_head) begin
       ram_wdata_q <= head_word;
     end
@@ -419,7 +448,7 @@ module eul_daq
     if (!rst_ni) begin
       free_q <= '1;
     end else begin
-      for (int s = 0; s < NumSlots; s++) begin
+      for (int s = 0; s < Slots; s++) begin
         if (vec_take && free_any && (free_slot == SlotW'(s))) begin
           free_q[s] <= 1'b0;
         end else if (dec_drop && (pend_head.slot == SlotW'(s))) begin
@@ -502,7 +531,7 @@ module eul_daq
       busy_q <= 1'b0;
     end else begin
       held_q <= held_d;
-      busy_q <= (held_d >= RecCntW'(BusyRecords));
+      busy_q <= (held_d >= RecCntW'(BusyAt));
     end
   end
 
@@ -557,13 +586,16 @@ module eul_daq
   end
 
   // records as seen at the ports: accepts in, last beats out
-  localparam int unsigned BeatW = $clog2(RecordBeats);
+  localparam int unsigned BeatW = $clog2(Beats);
+  // a record waits at most for a body burst, a header write and the read
+  // latency of the port and buffer
+  localparam int unsigned MoveOnCycles = RecordWords + 6;
 
   logic port_accept;
   logic port_done;
   logic [RecCntW-1:0] port_held_q;
   logic [BeatW-1:0] port_beat_q;
-  logic [NumRecords-1:0][31:0] port_event_q;
+  logic [Records-1:0][31:0] port_event_q;
   logic [RecPtrW-1:0] port_wr_q;
   logic [RecPtrW-1:0] port_rd_q;
   logic [3:0] port_idle_q;
@@ -587,7 +619,7 @@ module eul_daq
         port_rd_q <= port_rd_q + 1'b1;
       end
       if (m_axis_tvalid_o && m_axis_tready_i) begin
-        port_beat_q <= (port_beat_q == BeatW'(RecordBeats - 1)) ? '0 : port_beat_q + 1'b1;
+        port_beat_q <= (port_beat_q == BeatW'(Beats - 1)) ? '0 : port_beat_q + 1'b1;
       end
       if (port_held_q != '0 && !m_axis_tvalid_o && m_axis_tready_i) begin
         port_idle_q <= port_idle_q + 1'b1;
@@ -607,9 +639,9 @@ module eul_daq
   `EUL_ASSERT(AxiHoldWhileStalled,
               m_axis_tvalid_o && !m_axis_tready_i |=> m_axis_tvalid_o && $stable(m_axis_tdata_o)
               && $stable(m_axis_tlast_o))
-  `EUL_ASSERT(RecordsAtMostEight, held_q <= RecCntW'(NumRecords))
-  `EUL_ASSERT(AcceptHasRoom,
-              decision_i.valid && decision_i.accept |-> held_q < RecCntW'(NumRecords))
+  `EUL_ASSERT(RecordsAtMostEight, held_q <= RecCntW'(Records))
+  `EUL_ASSERT(AcceptHasRoom, decision_i.valid && decision_i.accept |-> held_q < RecCntW'(Records))
+  `EUL_ASSERT(AcceptNotBusy, decision_i.valid && decision_i.accept |-> !$past(busy_o))
   `EUL_ASSERT(SlotAvailable, tvec_i.valid |-> free_any)
   `EUL_ASSERT(VectorHasLaneErrors, tvec_i.valid |-> err_cnt_q != '0)
   `EUL_ASSERT(VectorTagMatchesLaneErrors,
@@ -629,25 +661,25 @@ module eul_daq
   `EUL_ASSERT(VectorAfterLaneErr, tvec_i.valid && err_seen_q |-> err_gap_q == 4'(ErrToVector - 1))
   `EUL_ASSERT(DecisionAfterVector,
               decision_i.valid && vec_seen_q |-> vec_gap_q == 4'(VectorToDecision - 1))
-  `EUL_ASSERT(BusyMatchesRecords, busy_o == (records_o >= 4'(BusyRecords)))
+  `EUL_ASSERT(BusyMatchesRecords, busy_o == (records_o >= 4'(BusyAt)))
   `EUL_ASSERT(DecisionEveryCrossing,
               dec_seen_q |-> decision_i.valid == (dec_gap_q == 4'(CyclesPerXing - 1)))
   `EUL_ASSERT(
       DecisionXnumAdvances,
       decision_i.valid && dec_seen_q && !decision_i.tag.first |-> decision_i.tag.xnum == dec_xnum_q + 1'b1)
   `EUL_ASSERT(HeaderNotOverrun, decision_i.valid |-> !hdr_valid_q)
-  `EUL_ASSERT(RecordQueueRoom, wr_head |-> rec_cnt_q < RecCntW'(NumRecords))
+  `EUL_ASSERT(RecordQueueRoom, wr_head |-> rec_cnt_q < RecCntW'(Records))
   `EUL_ASSERT(BufferRoom, rd_valid_q && !buf_pop |-> buf_cnt_q < 2'(BufWords))
   `EUL_ASSERT(SlotFreeOnce, rd_done |-> !free_q[rec_q[rec_rd_q]])
   `EUL_ASSERT(RecordLastBeat, m_axis_tvalid_o && m_axis_tlast_o |-> held_q != '0)
 
   // every accept leaves as one record, in order, and busy follows the records held
   `EUL_ASSERT(RecordsMatchAccepts, records_o == 4'(port_held_q))
-  `EUL_ASSERT(BusyAtSixHeld, busy_o == (port_held_q >= RecCntW'(BusyRecords)))
+  `EUL_ASSERT(BusyAtSixHeld, busy_o == (port_held_q >= RecCntW'(BusyAt)))
   `EUL_ASSERT(StreamOnlyWithRecord, m_axis_tvalid_o |-> port_held_q != '0)
   `EUL_ASSERT(LastOnFinalBeat,
-              m_axis_tvalid_o |-> m_axis_tlast_o == (port_beat_q == BeatW'(RecordBeats - 1)))
-  `EUL_ASSERT(RecordMovesOn, port_idle_q < 4'd12)
+              m_axis_tvalid_o |-> m_axis_tlast_o == (port_beat_q == BeatW'(Beats - 1)))
+  `EUL_ASSERT(RecordMovesOn, 32'(port_idle_q) < MoveOnCycles)
   `EUL_ASSERT(
       RecordInOrder,
       m_axis_tvalid_o && port_beat_q == '0 |-> m_axis_tdata_o[63:32] == port_event_q[port_rd_q])

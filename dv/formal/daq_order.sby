@@ -1,12 +1,12 @@
 [options]
-mode bmc
-depth 48
+mode prove
+depth 12
 
 [engines]
-abc bmc3
+smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS -DCHECK_ORDER eul_pkg.sv eul_ram_1rw.sv eul_daq.sv daq_records.sv --top daq_records
+read_slang -DSYNTHESIS -DCHECK_FLOW -DCHECK_ORDER -G Records=4 -G Beats=8 -G BusyAt=3 -G Slots=8 eul_pkg.sv eul_ram_1rw.sv eul_daq.sv daq_records.sv --top daq_records
 prep -top daq_records
 memory_map
 opt -fast

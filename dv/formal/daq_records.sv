@@ -2,7 +2,12 @@
 
 module daq_records
   import eul_pkg::*;
-(
+#(
+    parameter int unsigned Records = NumRecords,
+    parameter int unsigned Beats   = RecordBeats,
+    parameter int unsigned BusyAt  = BusyRecords,
+    parameter int unsigned Slots   = NumSlots
+) (
     input logic            clk_i,
     input logic            rst_ni,
     input lane_err_t       lane_err_any_i,
@@ -15,10 +20,23 @@ module daq_records
   localparam int unsigned ErrToVector = TVector - TLaneErr;
   localparam int unsigned ErrToDecision = L1aLatency - TLaneErr;
   localparam int unsigned PhaseW = $clog2(CyclesPerXing);
-  localparam int unsigned BeatW = $clog2(RecordBeats);
-  // cycles a held record may wait for its next beat with tready high
-  localparam int unsigned MaxIdle = 12;
+  localparam int unsigned BeatW = $clog2(Beats);
   localparam int unsigned TagW = 4;
+  localparam int unsigned RecordWords = Beats / 4;
+  localparam int unsigned WordIdxW = $clog2(RecordWords);
+  localparam int unsigned SlotW = $clog2(Slots);
+  localparam int unsigned RecPtrW = $clog2(Records);
+  localparam int unsigned PendDepth = (L1aLatency - TVector) / CyclesPerXing + 2;
+  localparam int unsigned ErrDepth = ErrToVector / CyclesPerXing + 2;
+  localparam logic [4:0] LastWord = 5'(RecordWords - 1);
+  // cycles a held record may wait for its next beat with tready high
+  localparam int unsigned MaxIdle = RecordWords + 6;
+
+  // cycles after the vector's phase at which the body burst and the header write
+  // may run
+  localparam int unsigned VecPhase = ErrToVector % CyclesPerXing;
+  localparam int unsigned HdrFirst = (ErrToDecision + 1 + CyclesPerXing - VecPhase) % CyclesPerXing;
+  localparam int unsigned HdrLast = (HdrFirst <= RecordWords - 1) ? RecordWords : HdrFirst;
 
   // reset in the first cycle, then free
   logic init_q = 1'b1;
@@ -100,7 +118,12 @@ module daq_records
   logic [AxiDataW-1:0] tdata;
   logic tlast;
 
-  eul_daq u_daq (
+  eul_daq #(
+      .Records(Records),
+      .Beats  (Beats),
+      .BusyAt (BusyAt),
+      .Slots  (Slots)
+  ) u_daq (
       .clk_i          (clk_i),
       .rst_ni         (rst_ni),
       .tvec_i         (tvec),
@@ -159,7 +182,7 @@ module daq_records
       held_q <= held_q + 4'(accept) - 4'(done);
       delivered_q <= delivered_q + 32'(done);
       if (transfer) begin
-        beat_q <= (beat_q == BeatW'(RecordBeats - 1)) ? '0 : beat_q + 1'b1;
+        beat_q <= (beat_q == BeatW'(Beats - 1)) ? '0 : beat_q + 1'b1;
         if (beat_q == '0) begin
           head_xnum_q <= tdata[TagW-1:0];
         end
@@ -172,51 +195,99 @@ module daq_records
     end
   end
 
-  logic [15:0] used;
+  logic [2**SlotW-1:0] used;
   int owners;
   logic [4:0] reads;
   logic [4:0] head;
   logic [4:0] tail;
 
-  function automatic logic [4:0] mod6(logic [4:0] value);
-    if (value >= 5'd12) begin
-      return value - 5'd12;
-    end else if (value >= 5'd6) begin
-      return value - 5'd6;
+  logic [3:0] since_vector;
+
+`ifdef CHECK_ORDER
+  // crossing tag of every record held, by event number
+  localparam int unsigned WordW = 4 * AxiDataW;
+  localparam int unsigned RamDepth = 2 ** (SlotW + WordIdxW);
+
+  logic [Records-1:0][TagW-1:0] accept_xnum_q;
+
+  always_ff @(posedge clk_i) begin
+    if (accept) begin
+      accept_xnum_q[RecPtrW'(accepts_q)] <= dec_num_q[TagW-1:0];
     end
-    return value;
+  end
+
+  // tags of the RAM words as the next read will see them, with a pending write
+  // applied
+  logic [RamDepth-1:0][TagW-1:0] ram_event;
+  logic [RamDepth-1:0][TagW-1:0] ram_xnum;
+  logic [RamDepth-1:0][TagW-1:0] ram_sums;
+
+  always_comb begin
+    for (int a = 0; a < RamDepth; a++) begin
+      logic [WordW-1:0] word;
+      word = u_daq.u_ram.g_model.mem_q[a];
+      if (u_daq.ram_ce_q && u_daq.ram_we_q && 32'(u_daq.ram_addr_q) == a) begin
+        word = u_daq.ram_wdata_q;
+      end
+      ram_event[a] = word[32+:TagW];
+      ram_xnum[a]  = word[0+:TagW];
+      ram_sums[a]  = word[3*AxiDataW+:TagW];
+    end
+  end
+
+  function automatic logic [SlotW+WordIdxW-1:0] addr(logic [SlotW-1:0] slot, logic [4:0] word);
+    return {slot, WordIdxW'(word)};
   endfunction
+
+  // tags a word must carry at its place in the record with event number num
+  function automatic logic word_ok(logic [WordW-1:0] word, logic [4:0] index, logic [31:0] num,
+                                   logic [Records-1:0][TagW-1:0] xnums);
+    logic [TagW-1:0] xnum;
+    xnum = xnums[RecPtrW'(num)];
+    return (index != '0 || (word[32+:TagW] == num[TagW-1:0] && word[0+:TagW] == xnum)) &&
+        (index != LastWord || word[3*AxiDataW+:TagW] == xnum);
+  endfunction
+
+  logic [4:0] next_word;
+  logic [4:0] position;
+`endif
+
+  function automatic logic [4:0] wrap(logic [4:0] value);
+    return 5'(32'(value) % RecordWords);
+  endfunction
+
+  assign since_vector = 4'((32'(phase_q) + CyclesPerXing - VecPhase) % CyclesPerXing);
 
   always @(posedge clk_i) begin
     if (!init_q && rst_ni) begin
-      // busy at six records held, and every accept counted as held
+      // busy at the threshold, and every accept counted as held
       assert (records == held_q);
-      assert (busy == (held_q >= 4'(BusyRecords)));
+      assert (busy == (held_q >= 4'(BusyAt)));
       assert (!tvalid || held_q != '0);
 
-      // 24 beats per record, tlast on the last only
-      assert (!tvalid || tlast == (beat_q == BeatW'(RecordBeats - 1)));
+      // tlast on the last beat only
+      assert (!tvalid || tlast == (beat_q == BeatW'(Beats - 1)));
 
 `ifdef CHECK_FLOW
       // queues of the unit against the schedule
-      assert (phase_q < PhaseW'(CyclesPerXing) && 32'(beat_q) < RecordBeats);
+      assert (phase_q < PhaseW'(CyclesPerXing) && 32'(beat_q) < Beats);
       assert (errs_waiting_q <= vector_wait_q + 3'd1);
       assert (3'(vectors_waiting_q) <= 3'(decision_wait_q) + 3'd1);
       assert (u_daq.err_cnt_q == 4'(errs_waiting_q));
-      assert (u_daq.err_wr_q < 3'd6 && u_daq.err_rd_q < 3'd6);
-      assert (mod6(5'(u_daq.err_rd_q) + 5'(errs_waiting_q)) == 5'(u_daq.err_wr_q));
+      assert (32'(u_daq.err_wr_q) < ErrDepth && 32'(u_daq.err_rd_q) < ErrDepth);
+      assert ((32'(u_daq.err_rd_q) + 32'(errs_waiting_q)) % ErrDepth == 32'(u_daq.err_wr_q));
       assert (u_daq.pend_cnt_q == 3'(vectors_waiting_q));
       assert (u_daq.pend_wr_q == u_daq.pend_rd_q + 2'(vectors_waiting_q));
-      assert (!u_daq.burst_q || 32'(u_daq.burst_word_q) == (32'(phase_q) + 3) % 10);
-      assert (!u_daq.burst_q || phase_q >= 4'd8 || phase_q <= 4'd2);
-      assert (!u_daq.hdr_valid_q || phase_q == 4'd2 || phase_q == 4'd3);
+      assert (!u_daq.burst_q || (5'(u_daq.burst_word_q) == 5'(since_vector) &&
+                                 since_vector != '0 && 32'(since_vector) < RecordWords));
+      assert (!u_daq.hdr_valid_q || (32'(since_vector) >= HdrFirst && 32'(since_vector) <= HdrLast));
 
       // every slot in use belongs to exactly one pending crossing, header or record
-      assert (u_daq.rec_cnt_q <= 4'(NumRecords));
-      assert (u_daq.rec_wr_q == u_daq.rec_rd_q + 3'(u_daq.rec_cnt_q));
+      assert (u_daq.rec_cnt_q <= 4'(Records));
+      assert (u_daq.rec_wr_q == u_daq.rec_rd_q + RecPtrW'(u_daq.rec_cnt_q));
       used   = '0;
       owners = 0;
-      for (int i = 0; i < 4; i++) begin
+      for (int i = 0; i < PendDepth; i++) begin
         if (i < 32'(vectors_waiting_q)) begin
           assert (u_daq.pend_q[u_daq.pend_rd_q+2'(i)].has_slot);
           assert (!used[u_daq.pend_q[u_daq.pend_rd_q+2'(i)].slot]);
@@ -229,20 +300,20 @@ module daq_records
         used[u_daq.hdr_q.slot] = 1'b1;
         owners += 1;
       end
-      for (int j = 0; j < NumRecords; j++) begin
+      for (int j = 0; j < Records; j++) begin
         if (j < 32'(u_daq.rec_cnt_q)) begin
-          assert (!used[u_daq.rec_q[u_daq.rec_rd_q+3'(j)]]);
-          used[u_daq.rec_q[u_daq.rec_rd_q+3'(j)]] = 1'b1;
+          assert (!used[u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)]]);
+          used[u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)]] = 1'b1;
           owners += 1;
         end
       end
-      assert (used[15:12] == '0 && (used[11:0] & u_daq.free_q) == '0);
+      assert ((used >> Slots) == '0 && (Slots'(used) & u_daq.free_q) == '0);
       assert (owners == 32'($countones(~u_daq.free_q)));
 
       // words between the record queue and the pins, with the last word of
       // each record marked, and the records they still hold
       reads = 5'(u_daq.ram_ce_q && !u_daq.ram_we_q);
-      head  = mod6(5'((5'(beat_q) + 5'(tvalid)) >> 2));
+      head  = wrap(5'((5'(beat_q) + 5'(tvalid)) >> 2));
       assert (!u_daq.ram_last_q || (u_daq.ram_ce_q && !u_daq.ram_we_q));
       assert (!u_daq.rd_last_q || u_daq.rd_valid_q);
       assert (u_daq.buf_cnt_q <= 2'd2);
@@ -252,32 +323,109 @@ module daq_records
       tail = 5'(tvalid && tlast);
       for (int k = 0; k < 2; k++) begin
         if (k < 32'(u_daq.buf_cnt_q)) begin
-          assert (u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)] == (mod6(head + 5'(k)) == 5'd5));
+          assert (u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)] == (wrap(head + 5'(k)) == LastWord));
           tail += 5'(u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)]);
         end
       end
       if (u_daq.rd_valid_q) begin
-        assert (u_daq.rd_last_q == (mod6(head + 5'(u_daq.buf_cnt_q)) == 5'd5));
+        assert (u_daq.rd_last_q == (wrap(head + 5'(u_daq.buf_cnt_q)) == LastWord));
         tail += 5'(u_daq.rd_last_q);
       end
       if (reads != '0) begin
-        assert (u_daq.ram_last_q == (mod6(
+        assert (u_daq.ram_last_q == (wrap(
             head + 5'(u_daq.buf_cnt_q) + 5'(u_daq.rd_valid_q)
-        ) == 5'd5));
+        ) == LastWord));
         tail += 5'(u_daq.ram_last_q);
       end
-      assert (5'(u_daq.rd_word_q) == mod6(
+      assert (5'(u_daq.rd_word_q) == wrap(
           head + 5'(u_daq.buf_cnt_q) + 5'(u_daq.rd_valid_q) + reads
       ));
       assert (5'(held_q) == 5'(u_daq.hdr_valid_q) + 5'(u_daq.rec_cnt_q) + tail);
       assert (u_daq.beat_q == '0 || u_daq.buf_cnt_q != '0);
       assert (u_daq.rec_cnt_q != '0 || u_daq.rd_word_q == '0);
-      assert (8'(RecordBeats) * 8'(held_q) - 8'(beat_q) == 8'(tvalid) +
+      assert (8'(Beats) * 8'(held_q) - 8'(beat_q) == 8'(tvalid) +
               8'd4 * 8'(u_daq.buf_cnt_q) - 8'(u_daq.beat_q) +
               8'd4 * (8'(u_daq.rd_valid_q) + 8'(reads)) +
-              8'd4 * (8'd6 * 8'(u_daq.rec_cnt_q) - 8'(u_daq.rd_word_q)) +
-              8'(RecordBeats) * 8'(u_daq.hdr_valid_q));
-      assert (u_daq.held_q == held_q && held_q <= 4'(BusyRecords));
+              8'd4 * (8'(RecordWords) * 8'(u_daq.rec_cnt_q) - 8'(u_daq.rd_word_q)) +
+              8'(Beats) * 8'(u_daq.hdr_valid_q));
+      assert (u_daq.held_q == held_q && held_q <= 4'(BusyAt));
+
+`ifdef CHECK_ORDER
+      // event numbers and crossing tags of every record held, in the header
+      // register, in the RAM and on the way to the pins
+      assert (accepts_q == delivered_q + 32'(held_q));
+      assert (vec_num_q == dec_num_q + xnum_t'(vectors_waiting_q));
+      assert (tvec_hold_q.sums.met2[TagW-1:0] == tvec_hold_q.tag.xnum[TagW-1:0]);
+      assert (!u_daq.burst_q || tvec_hold_q.tag.xnum == vec_num_q - 1'b1);
+      for (int i = 0; i < PendDepth; i++) begin
+        if (i < 32'(vectors_waiting_q)) begin
+          assert (u_daq.pend_q[u_daq.pend_rd_q+2'(i)].xnum == dec_num_q + xnum_t'(i));
+          assert ((u_daq.burst_q && u_daq.burst_slot_q == u_daq.pend_q[u_daq.pend_rd_q+2'(i)].slot &&
+                   32'(i) + 1 == 32'(vectors_waiting_q)) ||
+                  ram_sums[addr(u_daq.pend_q[u_daq.pend_rd_q+2'(i)].slot, LastWord)] ==
+                  dec_num_q[TagW-1:0] + TagW'(i));
+        end
+      end
+      if (u_daq.hdr_valid_q) begin
+        assert (u_daq.hdr_q.event_num[TagW-1:0] == TagW'(accepts_q - 1));
+        assert (u_daq.hdr_q.xnum[TagW-1:0] == accept_xnum_q[RecPtrW'(accepts_q-1)]);
+        assert ((u_daq.burst_q && u_daq.burst_slot_q == u_daq.hdr_q.slot &&
+                 vectors_waiting_q == '0 && u_daq.hdr_q.xnum == tvec_hold_q.tag.xnum) ||
+                ram_sums[addr(u_daq.hdr_q.slot, LastWord)] == u_daq.hdr_q.xnum[TagW-1:0]);
+      end
+      for (int j = 0; j < Records; j++) begin
+        if (j < 32'(u_daq.rec_cnt_q)) begin
+          assert (!(u_daq.burst_q && u_daq.burst_slot_q == u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)]));
+          assert (ram_event[addr(u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)], '0)] ==
+                  TagW'(delivered_q + 32'(tail) + 32'(j)));
+          assert (ram_xnum[addr(u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)], '0)] ==
+                  accept_xnum_q[RecPtrW'(delivered_q + 32'(tail) + 32'(j))]);
+          assert (ram_sums[addr(u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)], LastWord)] ==
+                  accept_xnum_q[RecPtrW'(delivered_q + 32'(tail) + 32'(j))]);
+        end
+      end
+      if (u_daq.ram_ce_q && u_daq.ram_we_q) begin
+        if (u_daq.ram_addr_q[WordIdxW-1:0] == '0) begin
+          assert (u_daq.rec_cnt_q != '0 &&
+                  u_daq.ram_addr_q[WordIdxW+:SlotW] == u_daq.rec_q[u_daq.rec_wr_q-1'b1]);
+        end else begin
+          assert (u_daq.ram_addr_q[WordIdxW+:SlotW] == u_daq.burst_slot_q);
+        end
+      end
+
+      // words on the way out, each at its place counted from the record at
+      // the pins
+      next_word = 5'((5'(beat_q) + 5'(tvalid)) >> 2);
+      assert (5'(tail) * 5'(RecordWords) == next_word + 5'(u_daq.buf_cnt_q) +
+              5'(u_daq.rd_valid_q) + reads - 5'(u_daq.rd_word_q));
+      for (int k = 0; k < 2; k++) begin
+        if (k < 32'(u_daq.buf_cnt_q)) begin
+          position = next_word + 5'(k);
+          assert (word_ok(u_daq.buf_q[u_daq.buf_rd_q^1'(k)], wrap(position),
+                          delivered_q + 32'(position) / RecordWords, accept_xnum_q));
+        end
+      end
+      if (u_daq.rd_valid_q) begin
+        position = next_word + 5'(u_daq.buf_cnt_q);
+        assert (word_ok(u_daq.u_ram.g_model.rdata_q, wrap(position),
+                        delivered_q + 32'(position) / RecordWords, accept_xnum_q));
+      end
+      if (reads != '0) begin
+        position = next_word + 5'(u_daq.buf_cnt_q) + 5'(u_daq.rd_valid_q);
+        assert (5'(u_daq.ram_addr_q[WordIdxW-1:0]) == wrap(position));
+        assert (word_ok(u_daq.u_ram.g_model.mem_q[u_daq.ram_addr_q], wrap(position),
+                        delivered_q + 32'(position) / RecordWords, accept_xnum_q));
+      end
+      if (tvalid && beat_q == '0) begin
+        assert (tdata[0+:TagW] == accept_xnum_q[RecPtrW'(delivered_q)]);
+      end
+      if (tvalid && beat_q == BeatW'(Beats - 1)) begin
+        assert (tdata[0+:TagW] == accept_xnum_q[RecPtrW'(delivered_q)]);
+      end
+      if (beat_q != '0) begin
+        assert (head_xnum_q == accept_xnum_q[RecPtrW'(delivered_q)]);
+      end
+`endif
 `endif
 `ifdef CHECK_ORDER
       // a held record moves on while the sink is ready
@@ -285,9 +433,9 @@ module daq_records
 
       // records leave in accept order, each with the body of its own crossing;
       // the low bits of the event and crossing numbers name a record among
-      // the eight that can be held
+      // the records that can be held
       assert (!(tvalid && beat_q == '0) || tdata[32+:TagW] == delivered_q[TagW-1:0]);
-      assert (!(tvalid && beat_q == BeatW'(RecordBeats - 1)) || tdata[TagW-1:0] == head_xnum_q);
+      assert (!(tvalid && beat_q == BeatW'(Beats - 1)) || tdata[TagW-1:0] == head_xnum_q);
 `endif
 
     end
@@ -299,5 +447,52 @@ module daq_records
 `endif
     end
   end
+
+`ifdef COVER_ORDER
+  // highest slot expected: with two-word records the output buffer takes a
+  // whole record and frees its slot, so when a vector comes the other held
+  // records and the pending crossings fill at most slots 0 to 3
+  localparam int unsigned TopSlot = BusyAt + DecisionWaitMax - 1;
+
+  logic top_slot_q;
+  logic slot_wrap_q;
+  logic [31:0] headers_q;
+  logic [31:0] reads_done_q;
+  logic pointers_wrapped;
+  logic stalled_full;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      top_slot_q   <= 1'b0;
+      slot_wrap_q  <= 1'b0;
+      headers_q    <= '0;
+      reads_done_q <= '0;
+    end else begin
+      if (tvec.valid && 32'(u_daq.free_slot) == TopSlot) begin
+        top_slot_q <= 1'b1;
+      end
+      if (tvec.valid && u_daq.free_slot == '0 && top_slot_q) begin
+        slot_wrap_q <= 1'b1;
+      end
+      headers_q    <= headers_q + 32'(u_daq.wr_head);
+      reads_done_q <= reads_done_q + 32'(u_daq.rd_done);
+    end
+  end
+
+  // both record pointers past their wrap, and the busy threshold's records
+  // held under backpressure
+  assign pointers_wrapped = headers_q > Records && reads_done_q > Records;
+  assign stalled_full = held_q == 4'(BusyAt) && tvalid && !m_axis_tready_i;
+
+  always @(posedge clk_i) begin
+    if (!init_q && rst_ni) begin
+      cover (stalled_full);
+      cover (top_slot_q);
+      cover (slot_wrap_q);
+      cover (pointers_wrapped);
+      cover (stalled_full && pointers_wrapped);
+    end
+  end
+`endif
 
 endmodule
