@@ -43,24 +43,26 @@ module eul_gdl_eng
   } windows_t;
 
   function automatic pair_class_e pair_class(cond_type_e kind, cond_obj_e obj_a, cond_obj_e obj_b);
-    cond_obj_e lo;
-    cond_obj_e hi;
+    cond_obj_e   lo;
+    cond_obj_e   hi;
+    pair_class_e result;
     lo = (obj_a < obj_b) ? obj_a : obj_b;
     hi = (obj_a < obj_b) ? obj_b : obj_a;
-    if (kind != CondPair || hi == ObjNone) begin
-      return PairNone;
+    result = PairNone;
+    if (kind == CondPair && hi != ObjNone) begin
+      unique case ({
+        lo, hi
+      })
+        {ObjEg, ObjEg} :   result = PairEgEg;
+        {ObjJet, ObjJet} : result = PairJetJet;
+        {ObjMu, ObjMu} :   result = PairMuMu;
+        {ObjEg, ObjJet} :  result = PairEgJet;
+        {ObjEg, ObjMu} :   result = PairEgMu;
+        {ObjJet, ObjMu} :  result = PairJetMu;
+        default:           result = PairNone;
+      endcase
     end
-    unique case ({
-      lo, hi
-    })
-      {ObjEg, ObjEg} :   return PairEgEg;
-      {ObjJet, ObjJet} : return PairJetJet;
-      {ObjMu, ObjMu} :   return PairMuMu;
-      {ObjEg, ObjJet} :  return PairEgJet;
-      {ObjEg, ObjMu} :   return PairEgMu;
-      {ObjJet, ObjMu} :  return PairJetMu;
-      default:           return PairNone;
-    endcase
+    return result;
   endfunction
 
   function automatic logic leg_pass(cond_obj_e obj, cuts_t cuts, int unsigned i,

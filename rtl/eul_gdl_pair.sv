@@ -34,12 +34,21 @@ module eul_gdl_pair
   // pairs in the order they are processed: those without jets first, because
   // jets arrive last, and those with e/gamma before the e/gamma list changes
   function automatic int order_pair(int o);
-    if (o < 6) return o;
-    if (o < 22) return 3 * NumSamePairs + NumCrossPairs + (o - 6);
-    if (o < 28) return 2 * NumSamePairs + (o - 22);
-    if (o < 44) return 3 * NumSamePairs + (o - 28);
-    if (o < 50) return NumSamePairs + (o - 44);
-    return 3 * NumSamePairs + 2 * NumCrossPairs + (o - 50);
+    int result;
+    if (o < 6) begin
+      result = o;
+    end else if (o < 22) begin
+      result = 3 * NumSamePairs + NumCrossPairs + (o - 6);
+    end else if (o < 28) begin
+      result = 2 * NumSamePairs + (o - 22);
+    end else if (o < 44) begin
+      result = 3 * NumSamePairs + (o - 28);
+    end else if (o < 50) begin
+      result = NumSamePairs + (o - 44);
+    end else begin
+      result = 3 * NumSamePairs + 2 * NumCrossPairs + (o - 50);
+    end
+    return result;
   endfunction
 
   // pair of lane l in slot k, -1 for a spare slot
@@ -53,16 +62,23 @@ module eul_gdl_pair
   function automatic int pair_obj(int p, bit second);
     int c;
     int s;
+    int result;
     if (p < 3 * NumSamePairs) begin
       c = p / NumSamePairs;
       s = p % NumSamePairs;
-      return NumLead * c + (second ? same_second(s) : same_first(s));
+      result = NumLead * c + (second ? same_second(s) : same_first(s));
+    end else begin
+      c = (p - 3 * NumSamePairs) / NumCrossPairs;
+      s = (p - 3 * NumSamePairs) % NumCrossPairs;
+      if (c == 0) begin
+        result = second ? NumLead + s % NumLead : s / NumLead;
+      end else if (c == 1) begin
+        result = second ? 2 * NumLead + s % NumLead : s / NumLead;
+      end else begin
+        result = second ? 2 * NumLead + s % NumLead : NumLead + s / NumLead;
+      end
     end
-    c = (p - 3 * NumSamePairs) / NumCrossPairs;
-    s = (p - 3 * NumSamePairs) % NumCrossPairs;
-    if (c == 0) return second ? NumLead + s % NumLead : s / NumLead;
-    if (c == 1) return second ? 2 * NumLead + s % NumLead : s / NumLead;
-    return second ? 2 * NumLead + s % NumLead : NumLead + s / NumLead;
+    return result;
   endfunction
 
   // earliest and latest slot that touches a list, for the schedule checks
