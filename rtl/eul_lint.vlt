@@ -5,6 +5,3 @@ lint_off -rule UNUSEDPARAM -file "*/eul_pkg.sv"
 
 // the reset is asynchronous in the flops and the disable condition of every concurrent assertion
 lint_off -rule SYNCASYNCNET
-
-// the prescaler pass bits of the algorithm result are for the rate counters, which eul_tcs does not have yet
-lint_off -rule UNUSEDSIGNAL -file "*/eul_tcs.sv" -match "*'algo_i'*"
