@@ -16,7 +16,9 @@ merged points.
 
 The requirements set the target at 90% of the RTL's lines and of its
 branches after exclusions, with a written reason for every exclusion, and
-every cover point of the test plan hit.
+every cover point of the test plan hit. ``make coverage`` holds every unit
+to the same 90% on its own as well as the totals, so a well-covered unit
+cannot make up for a poorly covered one.
 
 Running
 -------
@@ -45,7 +47,12 @@ Running
 * a line or branch point comes from a file outside ``rtl/``;
 * an exclusion has no reason or no longer matches exactly one source line
   with at least one point;
-* the line or the branch figure after exclusions is below 90%;
+* the line or the branch figure after exclusions is below 90%, for the
+  totals or for any unit;
+* a unit has no line or branch point counted, unless every point it has is
+  assertion-only code (see What is counted);
+* an entry of ``rtl/eul.f`` is not a source file, or is a file with neither
+  a module nor a package;
 * a required cover point is not found in the data or has a count of 0, or
   the data holds a cover point that is not listed.
 
@@ -85,17 +92,34 @@ Verilator places one line point on each block of statements and one branch
 point on each arm of an ``if``, a ``case`` item and a conditional operator.
 Points are kept per instance, except that the copies of a generate loop
 share one set (``gen_lane[*]``). A point counts as covered when any run hits
-it once. A unit is one source file of ``rtl/eul.f``. The packages and
-``eul_top``, which holds only instances and continuous assignments, carry no
-points. Functions declared in packages are not instrumented either, so the
-arms of ``sat_mag`` in ``eul_sum_pkg`` and of the bank maps in ``eul_csr_pkg``
+it once. A unit is one module file of ``rtl/eul.f``, and the packages are
+not units. A unit whose lines or branches fall below 90% fails the run, and
+a unit without branch points is judged on its lines alone. A unit with no
+point counted at all also fails, because its figure cannot be measured.
+The one accepted case is a unit whose only points are assertion-only code,
+which the report lists as not measured. That is ``eul_top``, whose
+procedural code all sits inside ```ifndef SYNTHESIS`` and whose other
+contents are instances and continuous assignments without conditional
+operators. Functions declared in packages are not instrumented, so the arms
+of ``sat_mag`` in ``eul_sum_pkg`` and of the bank maps in ``eul_csr_pkg``
 are not measured.
 
 Verilator 5.052 leaves the counter of an ``if`` arm that ends in ``return``
 at zero, although the arm runs. A function declared in a module must
 therefore assign a result variable in each arm and return it once at the
-end, as ``decode`` and ``gain_et`` in ``eul_cal`` do. The early returns of
-the package functions do not matter, because those are not measured.
+end, as ``decode`` and ``gain_et`` in ``eul_cal``, ``pair_class`` in
+``eul_gdl_eng`` and ``order_pair`` and ``pair_obj`` in ``eul_gdl_pair`` do.
+The early returns of the package functions do not matter, because those are
+not measured.
+
+A function called only from a constant expression, such as a parameter or
+a generate condition, runs during elaboration, and its points stay at zero.
+Such functions are excluded. A function with constant arguments that is
+also called from procedural code is counted, because Verilator runs its
+body, with its counters, in the model. The lane and slot placement of
+``eul_gdl_pair`` (``order_pair``, ``slot_pair`` and ``pair_obj``) is such a
+case and is counted, while ``list_slot``, which only the schedule checks
+call, is excluded.
 
 A cover point is a ``cover property`` whose count is the number of clock
 cycles in which its expression held. A point bound into a module with
@@ -218,11 +242,12 @@ test.
 Results
 -------
 
-Measured by ``make coverage`` on the 122 runs of the regression list, all
-of which passed. After the exclusions below, 743 of 753 line points
-(98.7%) and 954 of 973 branch points (98.0%) are hit, and all 31 required
-cover points are hit. ``eul_gdl_pair`` and ``eul_gdl_eng`` are below 90% as
-units, for the reasons given in the known-issues list.
+Measured by ``make coverage COVERAGE_JOBS=2`` on the 122 runs of the
+regression list, all of which passed. After the exclusions below, 758 of
+759 line points (99.9%) and 949 of 949 branch points (100.0%) are hit, and
+all 31 required cover points are hit. Every unit meets 90% of its lines and
+of its branches. ``eul_top`` is not measured, for the reason given under
+What is counted.
 
 .. list-table::
    :header-rows: 1
@@ -234,12 +259,6 @@ units, for the reasons given in the known-issues list.
      - Branch points
      - Branches
      - Excluded
-   * - ``eul_pkg``
-     - 0/0
-     - -
-     - 0/0
-     - -
-     - 0
    * - ``eul_rst_sync``
      - 1/1
      - 100.0%
@@ -257,12 +276,6 @@ units, for the reasons given in the known-issues list.
      - 100.0%
      - 8/8
      - 100.0%
-     - 0
-   * - ``eul_lnk_pkg``
-     - 0/0
-     - -
-     - 0/0
-     - -
      - 0
    * - ``eul_lnk_time``
      - 3/3
@@ -287,7 +300,7 @@ units, for the reasons given in the known-issues list.
      - 100.0%
      - 26/26
      - 100.0%
-     - 1
+     - 3
    * - ``eul_cal``
      - 28/28
      - 100.0%
@@ -312,12 +325,6 @@ units, for the reasons given in the known-issues list.
      - 28/28
      - 100.0%
      - 4
-   * - ``eul_sum_pkg``
-     - 0/0
-     - -
-     - 0/0
-     - -
-     - 0
    * - ``eul_sum_dot``
      - 32/32
      - 100.0%
@@ -372,35 +379,23 @@ units, for the reasons given in the known-issues list.
      - 42/42
      - 100.0%
      - 4
-   * - ``eul_gdl_pkg``
-     - 0/0
-     - -
-     - 0/0
-     - -
-     - 0
-   * - ``eul_gdl_trig_pkg``
-     - 0/0
-     - -
-     - 0/0
-     - -
-     - 0
    * - ``eul_gdl_tbl``
      - 36/36
      - 100.0%
      - 64/64
      - 100.0%
-     - 10
+     - 14
    * - ``eul_gdl_pair``
-     - 21/24
-     - 87.5%
-     - 52/70
-     - 74.3%
-     - 4
+     - 30/30
+     - 100.0%
+     - 46/46
+     - 100.0%
+     - 17
    * - ``eul_gdl_eng``
-     - 33/40
-     - 82.5%
-     - 29/30
-     - 96.7%
+     - 39/40
+     - 97.5%
+     - 30/30
+     - 100.0%
      - 2
    * - ``eul_gdl_algo``
      - 8/8
@@ -438,12 +433,6 @@ units, for the reasons given in the known-issues list.
      - 75/75
      - 100.0%
      - 29
-   * - ``eul_csr_pkg``
-     - 0/0
-     - -
-     - 0/0
-     - -
-     - 0
    * - ``eul_csr_bank``
      - 10/10
      - 100.0%
@@ -463,11 +452,11 @@ units, for the reasons given in the known-issues list.
      - -
      - 15
    * - total
-     - 743/753
-     - 98.7%
-     - 954/973
-     - 98.0%
-     - 144
+     - 758/759
+     - 99.9%
+     - 949/949
+     - 100.0%
+     - 163
 
 The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
 Only the top-level regression list is run.
@@ -491,7 +480,7 @@ one line.
    * - every unit
      - lines inside ```ifndef SYNTHESIS`` and uses of the macros of
        ``eul_assert.svh``
-     - 44
+     - 140
      - Assertion-only code, compiled out of the netlist. Two of these points
        are not hit, the saturation arms of the 32-bit ``EUL_SINCE_RESET``
        counters in ``eul_trk`` and ``eul_gdl``.
@@ -513,6 +502,12 @@ one line.
      - ``else`` of ``i < NumEgSorted`` and ``i < NumJetSorted``
      - 2
      - ``NumObjSlots`` equals both list lengths, so the bound always holds.
+   * - ``eul_gdl_pair``
+     - ``list_slot()``
+     - 13
+     - A constant function, called only by the schedule checks of the
+       generate conditions, so it runs during elaboration and never at run
+       time.
    * - ``eul_daq``
      - empty-queue arm of the ``err_lo_q`` load
      - 1
@@ -531,12 +526,18 @@ stands in for the macro's behaviour rather than checking it.
 Uncovered points
 ----------------
 
-No line or branch point is left uncovered after the exclusions. Two
-excluded assertion-only points are not hit, as listed under Exclusions. The
-``seg == 0`` arm of ``decode`` and the saturation arm of ``gain_et`` in
-``eul_cal``, which the tool had counted as zero while they ended in
-``return``, are counted and hit since those functions were given a single
-``return``.
+One line point is left uncovered after the exclusions, the ``default``
+arm of ``pair_class`` in ``eul_gdl_eng``. It cannot be reached. The case
+is evaluated only when the larger of the two object codes is not
+``ObjNone``, so both codes are e/gamma, jet or muon with the smaller first,
+and the six listed items take every such value. The point is counted rather
+than excluded. Two excluded assertion-only points are not
+hit, as listed under Exclusions.
+
+The arms of ``decode`` and ``gain_et`` in ``eul_cal``, of ``pair_class`` in
+``eul_gdl_eng`` and of ``order_pair`` and ``pair_obj`` in ``eul_gdl_pair``,
+which the tool had counted as zero while they ended in ``return``, are
+counted and hit since those functions were given a single ``return``.
 
 Run time
 --------

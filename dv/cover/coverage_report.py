@@ -6,6 +6,9 @@ import re
 import sys
 
 
+ASSERTION_ONLY = "assertion-only code, absent from the netlist"
+
+
 def fail(message):
     sys.exit("coverage: " + message)
 
@@ -36,6 +39,25 @@ def read_table(text, fields, what):
             fail("%s entry needs %d fields, each filled in: %s" % (what, fields, entry))
         rows.append(row)
     return rows
+
+
+# the units are the module files of the file list, packages carry no points
+def read_units(path):
+    units = []
+    for number, line in enumerate(open(path), 1):
+        entry = line.strip()
+        if not entry or entry.startswith("//") or entry.startswith("+incdir+"):
+            continue
+        if not entry.endswith(".sv") or not os.path.isfile(entry):
+            fail("%s:%d: not a source file: %s" % (path, number, entry))
+        source = open(entry).read()
+        if re.search(r"^\s*module\s+\w+", source, re.M):
+            units.append(entry)
+        elif not re.search(r"^\s*package\s+\w+", source, re.M):
+            fail("%s:%d: %s holds neither a module nor a package" % (path, number, entry))
+    if not units:
+        fail("%s lists no module file" % path)
+    return units
 
 
 # data files of the passing runs, for the merge
@@ -111,7 +133,7 @@ def exclude(points):
                 only.add(n)
         for p in points:
             if p["t"] != "user" and p["f"] == path and int(p["l"]) in only and not p["excluded"]:
-                p["excluded"] = "assertion-only code, absent from the netlist"
+                p["excluded"] = ASSERTION_ONLY
 
 
 def tally(selected, kind):
@@ -142,10 +164,12 @@ def report(args):
         fail("line or branch points outside rtl/: %s" % ", ".join(outside))
     exclude(points)
 
-    units = [line.strip() for line in open(args.filelist)
-             if line.strip().startswith("rtl/") and line.strip().endswith(".sv")]
+    units = read_units(args.filelist)
     units += sorted(set(p["f"] for p in points if p["t"] != "user") - set(units))
 
+    # every unit is held to the target on its own, and a unit must have points counted
+    problems = []
+    unmeasured = []
     print()
     print("%-18s %15s %8s %15s %8s %9s" % ("unit", "lines", "", "branches", "", "excluded"))
     counted = [p for p in points if p["t"] != "user" and not p["excluded"]]
@@ -153,14 +177,24 @@ def report(args):
         mine = [p for p in counted if p["f"] == path]
         line_hit, line_total = tally(mine, "line")
         branch_hit, branch_total = tally(mine, "branch")
-        excluded = sum(1 for p in points if p["f"] == path and p["excluded"])
+        present = [p for p in points if p["t"] != "user" and p["f"] == path]
+        excluded = sum(1 for p in present if p["excluded"])
         name = os.path.splitext(os.path.basename(path))[0]
         note = ""
         if not line_total and not branch_total:
-            note = "no points"
-        elif (line_total and line_hit < target / 100 * line_total) or \
-                (branch_total and branch_hit < target / 100 * branch_total):
-            note = "below target"
+            if present and all(p["excluded"] == ASSERTION_ONLY for p in present):
+                note = "not measured"
+                unmeasured.append(name)
+            else:
+                note = "FAIL no points counted"
+                problems.append("unit %s has no points counted (%d in the data, %d excluded)"
+                                % (name, len(present), excluded))
+        else:
+            for kind, hit, total in (("line", line_hit, line_total), ("branch", branch_hit, branch_total)):
+                if total and hit < target / 100 * total:
+                    note = "FAIL below target"
+                    problems.append("unit %s %s coverage %.1f%% (%d/%d) below the %g%% target"
+                                    % (name, kind, 100.0 * hit / total, hit, total, target))
         print("%-18s %7d/%-7d %8s %7d/%-7d %8s %9d  %s" % (name, line_hit, line_total, percent(line_hit, line_total),
               branch_hit, branch_total, percent(branch_hit, branch_total), excluded, note))
     line_hit, line_total = tally(counted, "line")
@@ -169,8 +203,9 @@ def report(args):
           branch_hit, branch_total, percent(branch_hit, branch_total),
           sum(1 for p in points if p["excluded"])))
     print()
+    for name in unmeasured:
+        print("unit %s is not measured, because every point it has is assertion-only code" % name)
 
-    problems = []
     for kind, hit, total in (("line", line_hit, line_total), ("branch", branch_hit, branch_total)):
         if not total:
             problems.append("no %s points in the design" % kind)
