@@ -17,8 +17,10 @@ against a count, a phase counter against the timebase) that close the
 induction at a small k. These are proved like the properties. A proof in
 ``bmc`` mode checks every trace from reset up to the stated depth and says
 nothing about longer traces. The proofs run on yosys-smtbmc with Yices,
-except ``daq_flow`` and ``lnk_lane_lock``, which are much faster on Bitwuzla,
-and ``daq_order``, which uses the ``bmc3`` engine of ABC. Each ``.sby`` file
+except ``csr_copy``, ``daq_flow``, ``daq_order``, ``daq_order_cover``,
+``lnk_lane_lock``, ``rate_wrap`` and ``swap_cal_copy``, which are much
+faster on Bitwuzla. ``swap_cal_copy`` and ``swap_gdl_copy`` map the RAM
+models to flip-flops (``memory_map``) before the proof. Each ``.sby`` file
 names its engine.
 
 Every property is also written as a concurrent assertion in its unit with the
@@ -53,18 +55,29 @@ Proofs
      - ``RecordsMatchAccepts``, ``BusyAtSixHeld``, ``StreamOnlyWithRecord``,
        ``LastOnFinalBeat``, ``AxiHoldWhileStalled``
    * - ``daq_order``
-     - ``eul_daq``
+     - ``eul_daq`` with four records of eight beats, busy at three and
+       eight slots
      - every record leaves in accept order with the event number of its
-       accept (none lost, duplicated or reordered), its beat 23 carries the
-       sums of its own crossing, the checked bits of a stalled beat are
-       held, and a
-       held record waits at most 11 cycles for its next beat while the sink
-       is ready, together with the properties of ``daq_flow``
+       accept (none lost, duplicated or reordered), its last beat carries
+       the sums of its own crossing, the checked bits of a stalled beat are
+       held, and a held record waits at most 7 cycles for its next beat
+       while the sink is ready, together with the properties of
+       ``daq_flow``
      - as ``daq_flow``; event numbers count accepts, the low four bits of
-       the event and crossing numbers name a record, and the other record
-       fields are 0
-     - bmc, 48
+       the event and crossing numbers name a record, the lane error bits
+       are free and the other record fields are 0
+     - prove, 12
      - ``RecordInOrder``, ``RecordMovesOn``
+   * - ``daq_order_cover``
+     - as ``daq_order``
+     - covers, all reached: three records held with the stream stalled
+       (cycle 34); both record pointers past their wrap, with five headers
+       written and five records read (cycle 57); slot 4 taken (cycle 60),
+       and slot 0 taken after it (cycle 70); the stall with three records
+       held after both pointers have wrapped (cycle 64)
+     - as ``daq_order``
+     - cover, 80
+     - none
    * - ``tcs_rules``
      - ``eul_tcs`` with ``eul_tcs_rules``
      - no accept makes more than k accepts among the crossings ``n-w+1`` to
@@ -127,6 +140,134 @@ Proofs
      - prove, 12
      - ``SwapAtMarker``, ``ErrorWhilePending``, ``StatusShowsPending``,
        ``CopyAfterOldBank``, ``SwapClearsInTime``
+   * - ``csr_copy``
+     - ``eul_csr``
+     - from the register copy to the end of a swap every word of the two
+       register banks is equal; a read of one bank register, chosen freely,
+       through the shadow or the active window returns the value the
+       specification gives: the reset value, shadow writes merged under the
+       byte strobes and the implemented bits, and the new active bank copied
+       into the shadow when the swap ends, so a shadow write after the copy
+       reads back and is read in the active window after the next swap
+     - full size; APB requester rules as in ``csr_swap``; the active bank
+       of ``eul_tcs`` flips exactly with ``swap_applied``, once after each
+       SWAP request; table and rate answers and copy ends only when asked
+       for; shadow reads set up after the swap has applied are not checked
+     - prove, 4
+     - ``CopyLeavesBanksEqual`` in ``eul_csr``
+   * - ``swap_cal_copy``
+     - ``eul_cal_tbl``
+     - when ``copy_done_o`` rises, every row of the three tables is equal in
+       both banks; table reads and the pipeline's mask and pile-up reads of
+       one table word, chosen freely, return the value the specification
+       gives: 0 after the clear, a write once it is answered, and the active
+       word in the shadow once the copy is done
+     - full size; the rows of a crossing read on consecutive cycles from
+       row 0 with the bank of their row 0, pile-up reads four cycles behind
+       the mask reads as in ``eul_cal``, pipeline reads free in number and
+       gap; a swap flips the active bank only when no access is under way
+       and the clear is done, and ``copy_i`` comes once per swap after the
+       last read of the old bank; accesses reach the shadow bank only
+       outside a swap and are held until answered
+     - prove, 4
+     - ``CopyLeavesBanksEqual`` in ``eul_cal_tbl``
+   * - ``swap_gdl_copy``
+     - ``eul_gdl_tbl``
+     - as ``swap_cal_copy``, for the pipeline reads and the row accesses of
+       ``eul_gdl``, which write back the row read with one word replaced
+     - rows of 64 bits, so two 32-bit words, and the chip's eight rows;
+       environment as ``swap_cal_copy``, with the read requests of
+       ``eul_gdl`` one cycle ahead of the read
+     - prove, 4
+     - ``CopyLeavesBanksEqual`` in ``eul_gdl_tbl``
+   * - ``rate_wrap``
+     - ``eul_tcs_rate``
+     - a read of either of two counters, chosen freely and possibly in one
+       row, returns the count over every crossing whose L1A came before its
+       setup phase and after the latest clear, modulo 2\ :sup:`32`, from any
+       state including a count of 2\ :sup:`32` - 1; a counter at
+       2\ :sup:`32` - 1 that counts is written as 0, and a counter of the
+       same row that does not count keeps its count
+     - full size; a decision every ten cycles once the clear after reset is
+       done, free pre and pass bits and clears, reads held until their ack
+       and dropped after it, as from ``eul_tcs`` and ``eul_csr``
+     - prove, 6
+     - ``CountKept``, ``CountSteps`` and ``CountWraps`` in ``eul_tcs_rate``
+
+Reduced derandomizer
+--------------------
+
+``eul_daq`` takes its sizes as parameters, and the chip builds it with the
+defaults. ``daq_order`` and ``daq_order_cover`` build it smaller, so that the
+induction closes and the covers reach wrap-around within a few minutes.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Parameter
+     - Meaning
+     - Chip
+     - ``daq_order``
+   * - ``Records``
+     - records held at most, a power of two
+     - 8
+     - 4
+   * - ``Beats``
+     - beats per record, four to a RAM word
+     - 24
+     - 8
+   * - ``BusyAt``
+     - records held that raise ``busy_o``
+     - 6
+     - 3
+   * - ``Slots``
+     - slots, at least ``Records`` plus the four pending crossings
+     - 12
+     - 8
+
+A record shorter than 24 beats keeps its first words and ends with the word
+that carries the sums, so the reduced record holds the header word and the
+sums word. The body burst after a vector then writes one word instead of
+five. ``RecordMovesOn`` allows six cycles more than the words of a record,
+which is 11 cycles of wait in the chip and 7 in the proof.
+
+The induction is closed by helper assertions that give the event number and
+crossing tag of every record held, wherever its words are: in the slot of a
+pending vector, the header register, the slots of the record queue, a read
+in flight, the output buffer and the output register. A word's place is
+counted in words from the record at the pins. The helper assertions of
+``daq_flow`` are part of the proof as well.
+
+The harness drives the unit only in ways that the rest of the chip
+guarantees. Every rule is asserted in the RTL, so it is checked in every
+top-level test.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule of the environment
+     - Assertion in simulation
+   * - lane errors, vectors and decisions come once per crossing, a vector
+       7 + 10w cycles after its lane errors and a decision 4 + 10d cycles
+       after its vector
+     - ``LaneErrEveryCrossing``, ``VectorEveryCrossing``,
+       ``DecisionEveryCrossing``, ``VectorAfterLaneErr`` and
+       ``DecisionAfterVector`` in ``eul_daq``
+   * - a vector carries the crossing number of the oldest lane errors
+       queued, a decision that of the oldest vector, and crossing numbers
+       advance by one
+     - ``VectorTagMatchesLaneErrors``, ``DecisionTagInOrder`` and
+       ``DecisionXnumAdvances`` in ``eul_daq``
+   * - a vector is held while its body words are written
+     - ``VectorHeldDuringBurst`` in ``eul_daq``
+   * - an accept comes only when ``busy_o`` was low in the cycle before
+     - ``AcceptNotBusy`` in ``eul_daq``
+   * - event numbers count accepts
+     - ``AcceptNumbered`` and ``EventCount`` in ``eul_tcs``
+
+The assertions in simulation check the phase of each vector and decision
+within its crossing, and the chip has w = 4 and d = 2. The harness allows
+the shorter distances too, which only adds traces.
 
 Top-level assertions
 --------------------
@@ -178,6 +319,14 @@ formal`` runs two at a time.
 The results below were measured by ``make -j2 formal`` on a shared
 eight-core machine with a load average of 17 to 18. The whole run took
 167 s, and the proofs one after another add up to 331 s.
+The three ``daq`` rows were measured one after another by ``make
+formal-daq_flow formal-daq_order formal-daq_order_cover`` with a load
+average of 30 to 31. SymbiYosys gives their processor time as 37 s, 99 s
+and 110 s.
+The ``csr_copy``, ``rate_wrap``, ``swap_cal_copy`` and ``swap_gdl_copy``
+rows were measured by their own targets (``make formal-rate_wrap``) with a
+load average of 14 to 25. SymbiYosys gives their processor time as 88 s,
+40 s, 282 s and 70 s.
 
 .. list-table::
    :header-rows: 1
@@ -185,15 +334,21 @@ eight-core machine with a load average of 17 to 18. The whole run took
    * - Proof
      - Result
      - Run time
+   * - ``csr_copy``
+     - pass
+     - 173 s
    * - ``csr_swap``
      - pass
      - 31 s
    * - ``daq_flow``
      - pass
-     - 58 s
+     - 48 s
    * - ``daq_order``
-     - pass to depth 48
-     - 134 s
+     - pass
+     - 131 s
+   * - ``daq_order_cover``
+     - all five covers reached
+     - 148 s
    * - ``lnk_lane_buffer``
      - pass
      - 36 s
@@ -203,6 +358,15 @@ eight-core machine with a load average of 17 to 18. The whole run took
    * - ``lnk_lane_lock``
      - pass
      - 45 s
+   * - ``rate_wrap``
+     - pass
+     - 53 s
+   * - ``swap_cal_copy``
+     - pass
+     - 301 s
+   * - ``swap_gdl_copy``
+     - pass
+     - 116 s
    * - ``tcs_counters``
      - pass
      - 5 s
@@ -213,26 +377,55 @@ eight-core machine with a load average of 17 to 18. The whole run took
 Limits
 ------
 
-* The order and content of the records of ``eul_daq`` are proved only up to
-  the depth of ``daq_order``. With the shortest vector and decision
-  distances the first accept comes at cycle 11, so 48 cycles cover four
-  accepts and the stream of the first record. Backpressure over six held
-  records, slot reuse and record pointer wrap-around lie beyond it. The
-  counts, busy and framing of ``daq_flow`` hold at every depth. A depth of
-  72 did not finish within ten minutes.
+* The order and content of the records of ``eul_daq`` are proved at the
+  reduced size only. The five-word body burst of the chip, which holds off
+  reads and the header write for five cycles, busy at six, eight records,
+  three-bit record pointers and the slots above 7 are not in the proof. At
+  the size of the chip ``daq_flow`` proves the counts, busy and framing,
+  and the order is checked by ``RecordInOrder`` in simulation only.
+* The harness numbers events without gaps, so a ``CNT_CLEAR``, which
+  restarts the event numbers of the records that follow, is not in
+  ``daq_order``.
 * ``daq_order`` checks the low four bits of the event and crossing numbers
   and not the other record fields. A record that came back with another
   record's data in those bits would be caught, and a record carrying another
-  record's body is caught through beat 23.
+  record's body is caught through its last beat.
 * ``lnk_lane_lock`` holds the payload bits at 0, so its CRC check covers
   the side bits only. The CRC over payload is compared with the model in
   simulation. The proof does not check that a lane hunts only while the
-  link is aligned, nor the bad-phase marks. ``csr_swap`` does not check that the copy
-  leaves the two banks equal, and it does not cover the table copies
-  themselves.
-* The check that beat 23 carries the sums of the record's own crossing
+  link is aligned, nor the bad-phase marks.
+* ``csr_swap`` runs with the trigger rules off and takes the table copies
+  as done within one crossing of ``copy_o``. The copies themselves are
+  proved on the units: ``csr_copy`` on the register banks, with the swap of
+  ``eul_tcs`` given by its status, and ``swap_cal_copy`` and
+  ``swap_gdl_copy`` on the table units alone. No proof joins ``eul_csr`` to
+  the table units, so the turning away of table accesses during a swap and
+  the read schedule of ``eul_cal`` and ``eul_gdl`` are assumptions of the
+  table proofs, each asserted in simulation (``NoAccessDuringCopy``,
+  ``ReqHeldUntilAck``, ``NoCopyDuringClear``, ``ShadowOnly``,
+  ``AccReqHeld``, ``CopyAfterClear``, ``CopyAfterOldBank`` and the row
+  assertions of ``eul_cal`` and ``eul_gdl``). The table proofs show
+  that a copy is right when it ends, not that it ends within one crossing,
+  which needs a crossing whose rows are all read and is checked by
+  ``SwapClearsInTime`` in simulation.
+* ``csr_copy`` does not check shadow reads set up between the marker
+  crossing of a swap and its end, because the specification leaves the
+  cycle of the register copy open within that window.
+* The checks of ``csr_copy``, ``swap_cal_copy``, ``swap_gdl_copy`` and
+  ``rate_wrap`` that compare reads with a model of one register, table word
+  or counter have no assertion in the RTL. The rate counter reads are
+  compared with a model in the unit testbench of ``eul_tcs_rate``.
+* ``rate_wrap`` meets a count of 2\ :sup:`32` - 1 in its induction step
+  only, from a state that meets the helper assertions. No trace from reset
+  gets there, so simulation checks the wrap by ``CountWraps`` without ever
+  reaching it.
+* The check that the last beat carries the sums of the record's own crossing
   rests on tagged data and has no assertion in the RTL. The model compares
   every record field in simulation.
 * The harnesses read the RTL with ``SYNTHESIS`` defined, so the RAM
-  wrappers use their synthesis models and the sizes are those of the chip.
-  No unit parameter was reduced.
+  wrappers use their synthesis models. Every proof runs at the sizes of the
+  chip except ``daq_order`` and ``daq_order_cover`` (see Reduced
+  derandomizer) and ``swap_gdl_copy``, which builds ``eul_gdl_tbl`` with
+  rows of 64 bits through its ``Width`` parameter. Every bit of a row takes
+  the same path through the unit, apart from the write selects kept once
+  per 32-bit word, and two words exercise those.

@@ -286,4 +286,23 @@ module eul_cal_tbl
   `EUL_ASSERT(AckIsPulse, tbl_rsp_o.ack |=> !tbl_rsp_o.ack)
   `EUL_ASSERT(CopyFromPipeline, |copy_wr |-> copy_pend_q)
 
+`ifndef SYNTHESIS
+`ifndef EUL_ASAP7
+  // the shadow bank equals the active bank once a copy is done
+  for (genvar t = 0; t < NumTables; t++) begin : g_copy_check
+    logic banks_equal;
+
+    always_comb begin
+      banks_equal = 1'b1;
+      for (int r = 0; r < NumRows; r++) begin
+        banks_equal &= gen_tbl[t].gen_bank[0].u_ram.g_model.mem_q[r] ==
+            gen_tbl[t].gen_bank[1].u_ram.g_model.mem_q[r];
+      end
+    end
+
+    `EUL_ASSERT(CopyLeavesBanksEqual, copy_done_q |-> banks_equal)
+  end
+`endif
+`endif
+
 endmodule

@@ -498,6 +498,7 @@ module eul_csr
   `EUL_ASSERT(OneTableReq, !(cal_tbl_req_o.req && gdl_tbl_req_o.req))
   `EUL_ASSERT(NoTableReqWhilePending, cal_tbl_req_o.req || gdl_tbl_req_o.req |-> !swap_pend)
   `EUL_ASSERT(CopyAfterApply, copy_o |-> swap_state_q == SwapCopy)
+  `EUL_ASSERT(CopyLeavesBanksEqual, swap_state_q == SwapCopy |-> bank_words[0] == bank_words[1])
 
   // rate counters
   `EUL_ASSERT(RateReqHeld, rate_req_o && !rate_rsp_i.ack |=> rate_req_o && $stable(rate_word_o))

@@ -254,6 +254,21 @@ module eul_gdl_tbl
       (rd_row_q) + TblRowIdxW'(1))
 
 `ifndef SYNTHESIS
+`ifndef EUL_ASAP7
+  // the shadow bank equals the active bank once a copy is done
+  logic banks_equal;
+
+  always_comb begin
+    banks_equal = 1'b1;
+    for (int r = 0; r < TblRows; r++) begin
+      banks_equal &= u_ram.g_model.mem_q[{1'b0, TblRowIdxW'(r)}] ==
+          u_ram.g_model.mem_q[{1'b1, TblRowIdxW'(r)}];
+    end
+  end
+
+  `EUL_ASSERT(CopyLeavesBanksEqual, copy_done_q |-> banks_equal)
+`endif
+
   // the pipeline reads at most eight rows back to back, so an access never waits a crossing
   logic [3:0] acc_wait_q;
 

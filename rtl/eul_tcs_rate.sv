@@ -250,6 +250,21 @@ module eul_tcs_rate
   // a row is never read in the cycle it is written, so neither reader needs a bypass
   `EUL_ASSERT(NoReadOfWrittenRow, ram_re && ram_we |-> ram_raddr != ram_waddr)
 
+  // every counter of a rewritten row keeps its count, steps by one or wraps to 0 on its own
+  for (genvar i = 0; i < RowCounters; i++) begin : g_slot_check
+    logic [CountW-1:0] old_count;
+    logic [CountW-1:0] new_count;
+
+    assign old_count = ram_rdata[CountW*i+:CountW];
+    assign new_count = ram_wdata[CountW*i+:CountW];
+
+    `EUL_ASSERT(CountKept, upd_q && !upd_zero_q[i] && !upd_inc_q[i] |-> new_count == old_count)
+    `EUL_ASSERT(CountSteps,
+                upd_q && !upd_zero_q[i] && upd_inc_q[i] && old_count != '1 |-> new_count == old_count + 1'b1)
+    `EUL_ASSERT(CountWraps,
+                upd_q && !upd_zero_q[i] && upd_inc_q[i] && old_count == '1 |-> new_count == '0)
+  end
+
   // read handshake
   `EUL_ASSERT(ReqHeld, rd_req_i && !rd_ack_o |=> rd_req_i)
   `EUL_ASSERT(WordHeld, rd_state_q == RdWait |-> rd_req_i && rd_row == rd_word_i[WordW-1-:RowIdxW])

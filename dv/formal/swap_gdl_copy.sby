@@ -1,0 +1,20 @@
+[options]
+mode prove
+depth 4
+
+[engines]
+smtbmc yices
+
+[script]
+read_slang -DSYNTHESIS eul_pkg.sv eul_gdl_pkg.sv eul_ram_1r1w.sv eul_gdl_tbl.sv swap_gdl_copy.sv --top swap_gdl_copy
+prep -top swap_gdl_copy
+memory_map
+opt -fast
+
+[files]
+rtl/eul_assert.svh
+rtl/eul_pkg.sv
+rtl/eul_gdl_pkg.sv
+rtl/eul_ram_1r1w.sv
+rtl/eul_gdl_tbl.sv
+dv/formal/swap_gdl_copy.sv
