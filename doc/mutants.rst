@@ -108,10 +108,11 @@ head of the table.
 Running
 -------
 
-``make mutants`` runs ``dv/mutants/run.py``. It first builds an unmutated
-copy for each kind of test in the table and runs every named test on it. A
-test that fails there leaves its mutants not run. Then every mutant is run
-in its own copy, ``MUTANT_JOBS`` at a time (2 unless given).
+``make mutants`` runs ``dv/mutants/run.py``. It first copies ``rtl/`` once,
+and every copy of the run, unmutated or mutated, is taken from that
+snapshot. It builds an unmutated copy for each kind of test in the table
+and runs every named test on it. A test that fails there leaves its
+mutants not run. Then every mutant is run in its own copy.
 
 To apply a fault, the runner looks for the old text on the recorded line. If
 the line has moved, the old text must occur on exactly one line of the file.
@@ -123,7 +124,7 @@ Otherwise the mutant is reported as ``line gone`` and is not run.
 
    * - Test
      - Build and run
-   * - ``srt``, ``egc``, ``gdl``
+   * - ``srt``, ``egc``, ``gdl``, ``lnk``
      - the unit testbench, built by the rules of its ``.mk`` file in the copy
        and run with ``make test-<unit> <UNIT>_SEED=<seed>``
    * - any other name
@@ -132,19 +133,56 @@ Otherwise the mutant is reported as ``line gone`` and is not run.
    * - note ``eqy <module>: ...``
      - ``eqy`` with the ``sat`` strategy at depth 10, the module of
        ``rtl/`` as gold and the mutated copy as gate, both read through
-       slang with ``SYNTHESIS`` defined
+       slang with ``SYNTHESIS`` defined; all bits of a matched net share
+       one partition (``merge * \0``), so ``eul_jet`` takes 58 partitions
+       instead of 4,636
    * - note ``sby <harness>: ...``
      - SymbiYosys on ``dv/mutants/<harness>.sby``: the harness
        ``dv/mutants/<harness>.sv`` holds the unit of ``rtl/`` as gold and
        the mutated copy, renamed ``<unit>_gate``, as gate; every task of
        the file must pass (see below)
 
-The top-level build verilates each unit as a hierarchical block, so a
-mutant changes the sources of its own unit only. The compiler runs through
-``ccache`` (cache in ``build/ccache``), which serves every object of the
-other units and of the testbench from the cache. Each mutant build uses
-one compile job, and each base build, which runs before any mutant, one
-job per core of the machine. The testbench objects are compiled once per run.
+Top-level builds
+----------------
+
+The base build of the top-level testbench is a hierarchical Verilator build
+of ``eul_top``. Seven units are hierarchical blocks, each verilated and
+compiled into a library of its own: ``eul_sum``, ``eul_muo``, ``eul_trk``,
+``eul_gdl``, ``eul_tcs``, ``eul_daq`` and ``eul_csr``. The five units with
+parameters (``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet`` and
+``eul_srt``) are verilated with the top. Verilator 5.052 compiles a
+hierarchical block with parameters into the top as well and never calls its
+library, so making them blocks would only add builds. The compiler runs
+through ``ccache`` (cache in ``build/ccache``).
+
+A mutant rebuilds only the part that holds its file and links the rest from
+the base build:
+
+* A file of a block unit is verilated again with the block's own arguments
+  from the base build and compiled into a new library of that block. The
+  testbench, the top and every other block come from the base build.
+* A file of a unit in the top takes the top again, verilated against the
+  base build's wrappers of every block. The compiler cache serves every
+  object whose generated C++ did not change, and every block library comes
+  from the base build.
+
+The top's objects are linked one by one and never through the archive that
+Verilator merges them into, because that archive holds a copy of every
+block library. The runner checks that the mutated line reached the binary.
+A part whose generated C++ or objects equal those of the base build is
+linked from the base build. If no part changed, or if the linked binary
+equals the base build's, the mutant is reported as ``not run``. A file
+whose modules or packages are named outside its own unit, and a block whose
+interface changed, take a whole build instead. A comment edited in
+``eul_muo.sv`` and another in ``eul_egc_blk.sv`` were both reported as
+``not run`` this way.
+
+Each mutant build uses one compile job. The base build of the top-level
+testbench starts first with ``MUTANT_JOBS`` jobs, because every top-level
+mutant waits for it. The proofs, the unit testbenches and their mutants
+fill the other jobs meanwhile, and the top-level mutants, each a short
+build, come last. A proof runs with one job. The testbench objects are
+compiled once per run.
 
 Proofs under the input rules of a unit
 --------------------------------------
@@ -174,7 +212,8 @@ after reset.
 depth 4 with Bitwuzla. ``cover`` must reach, within 40 cycles, a muon set
 with an isolated muon, and a muon set with a non-isolated muon after a
 reset in mid-run, so that the assumptions are shown to leave whole
-crossings possible.
+crossings possible. The cover task runs on Yices, which reaches both
+covers (at steps 22 and 32) in a fraction of the time that Bitwuzla needs.
 
 The assumptions are checked in simulation, by the assertions of
 ``eul_muo`` in every top-level test. They are not proved for the units that
@@ -198,13 +237,13 @@ Limits of a run
 ---------------
 
 ``MUTANT_TIMEOUT`` limits one test run (900 s unless given), and a proof has
-3,600 s. The runner prints one line per mutant and closes with the counts of
+3,600 s. A time-out ends the command with everything it started. The runner prints one line per mutant and closes with the counts of
 killed, equivalent, survived and waived mutants and of any other outcome.
 ``make mutants`` fails if a mutant survives that is not waived, if any row
 ends in another outcome (build error, time-out, line gone, failed proof, not
 run), or if more than two rows are waived. It needs ``verilator``,
 ``ccache``, ``g++``, ``make``, ``eqy``, ``sby``, ``yosys-smtbmc``,
-``yosys-abc`` and ``bitwuzla`` on the path.
+``yosys-abc``, ``bitwuzla`` and ``yices-smt2`` on the path.
 
 .. list-table::
    :header-rows: 1
@@ -212,6 +251,8 @@ run), or if more than two rows are waived. It needs ``verilator``,
 
    * - File
      - Contents
+   * - ``build/mutants/source/rtl/``
+     - the snapshot of ``rtl/`` that every copy is taken from
    * - ``build/mutants/base/<kind>/``
      - the unmutated copy, its build and its test logs
    * - ``build/mutants/<id>/run.log``
@@ -286,17 +327,45 @@ regression list. Each passes on the unmutated design and fails on its
 mutant. ``m14`` rests on the timing between ``eul_gdl`` and ``eul_tcs``,
 which a proof on one unit cannot see, so it is waived and not proved.
 
-The last run of ``make mutants`` was part of ``.ci/run`` on two cores of
-the development machine (``MUTANT_JOBS=2``). It ended with 26 killed, 3
-equivalent, 0 survived and 1 waived, with 3 rows removed, in 5,052 s of wall
-time. The cold base build of the top-level harness took 818 s of it. The
-proofs took 1,012 s (``m09``), 956 s (``m16``) and 616 s (``m33``), a
-top-level mutant 128 to 245 s, except the three in ``eul_lnk_lane.sv``
-(563 to 942 s), and a unit testbench mutant 35 to 136 s.
+The last run of ``make mutants`` was on a copy of the working tree with a
+cold compiler cache, on two cores (``taskset -c 0,1 make mutants
+MUTANT_JOBS=2``) of the development machine, while other work kept it at a
+load of 20 to 30 on its eight cores. It ended with 25 killed, 3 equivalent,
+0 survived, 1 waived and 1 line gone (``m24``, see the table), with 3 rows
+removed, in 2,873 s of wall time and 4,316 s of processor time. On two idle
+cores the run cannot take less than half its processor time, about
+2,160 s, and it has not been measured there. The times of the rows are wall times of the
+loaded run. The cold base build of the top-level harness took 1,227 s,
+each base build of a unit testbench 95 to 204 s and each base test 2 to
+28 s. The proofs were timed by their own tools.
 
 .. list-table::
    :header-rows: 1
-   :widths: 8 14 12 14 28 24
+   :widths: 30 35 35
+
+   * - Proof
+     - Before, wall time of the earlier run
+     - Now, processor time
+   * - ``m16``, ``eqy`` on ``eul_jet``
+     - 956 s, 4,636 partitions
+     - 176 and 194 s in two runs, 58 partitions
+   * - ``m09``, ``muo_equiv``
+     - 1,012 s; the ``cover`` task alone took 578 s of processor time on
+       Bitwuzla
+     - 954 s for ``prove`` and 161 s for ``cover``
+   * - ``m33``, ``muo_equiv``
+     - 616 s
+     - 368 s for ``prove`` and 148 s for ``cover``
+
+The ``prove`` task of ``muo_equiv`` is unchanged. Most of its time goes to
+the base case at the fourth step, because the same task at depth 3 passed
+its base case in 7 s. A top-level mutant took 8 to 76 s (50 to 73 s for a
+unit in the top) and a unit testbench mutant 41 to 151 s, where ``m10``,
+``m12`` and ``m27`` now run on the ``eul_lnk`` testbench.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 8 13 10 13 24 22 10
 
    * - Id
      - Unit
@@ -304,201 +373,236 @@ top-level mutant 128 to 245 s, except the three in ``eul_lnk_lane.sv``
      - Operator
      - Test
      - Result
+     - Time (s)
    * - ``m01``
      - ``eul_srt``
      - control
      - ``drop``
      - ``srt/1``
      - killed
+     - 113
    * - ``m02``
      - ``eul_cal``
      - data
      - ``wrong_bit``
      - ``cal_tables/1``
      - killed
+     - 73
    * - ``m03``
      - ``eul_sum``
      - control
      - ``invert``
      - ``jets/1``
      - killed
+     - 10
    * - ``m04``
      - ``eul_srt``
      - control
      - ``invert``
      - ``srt/1``
      - killed
+     - 41
    * - ``m05``
      - ``eul_cal``
      - data
      - ``swap``
      - ``cal_tables/1``
      - removed (line gone)
+     -
    * - ``m06``
      - ``eul_muo``
      - data
      - ``drop``
      - ``muons/1``
      - killed
+     - 12
    * - ``m07``
      - ``eul_trk``
      - data
      - ``off_by_one``
      - ``trk_window_edges/1``
      - killed (survived ``eg_corners/1`` first)
+     - 12
    * - ``m08``
      - ``eul_egc``
      - data
      - ``drop``
      - ``egc/1``
      - killed
+     - 43
    * - ``m09``
      - ``eul_muo``
      - control
      - ``wrong_bit``
      - ``muons/1``
      - equivalent by ``muo_equiv`` (survived ``muons/1`` first)
+     - 1543
    * - ``m10``
      - ``eul_lnk``
      - control
      - ``invert``
-     - ``lane_errors/1``
+     - ``lnk/1``
      - killed
+     - 132
    * - ``m11``
      - ``eul_egc``
      - data
      - ``drop``
      - ``egc/1``
      - killed
+     - 46
    * - ``m12``
      - ``eul_lnk``
      - data
      - ``swap``
-     - ``skew_sweep/1``
+     - ``lnk/1``
      - killed
+     - 135
    * - ``m13``
      - ``eul_gdl``
      - control
      - ``invert``
      - ``gdl/1``
      - killed
+     - 88
    * - ``m14``
      - ``eul_tcs``
      - control
      - ``invert``
      - ``menus/1``
      - waived
+     - 17
    * - ``m15``
      - ``eul_daq``
      - control
      - ``invert``
      - ``daq/1``
      - killed
+     - 76
    * - ``m16``
      - ``eul_jet``
      - data
      - ``drop``
      - ``jets/1``
      - equivalent by ``eqy``
+     - 275
    * - ``m17``
      - ``eul_jet``
      - data
      - ``swap``
      - ``jets/1``
      - killed
+     - 50
    * - ``m18``
      - ``eul_csr``
      - control
      - ``invert``
      - ``swap/1``
      - killed
+     - 10
    * - ``m19``
      - ``eul_csr``
      - data
      - ``swap``
      - ``csr_lane_words/1``
      - removed (line gone), earlier killed after it survived ``swap/1``
+     -
    * - ``m20``
      - ``eul_sum``
      - control
      - ``invert``
      - ``jets/1``
      - killed
+     - 12
    * - ``m21``
      - ``eul_trk``
      - data
      - ``drop``
      - ``eg_corners/1``
      - killed
+     - 14
    * - ``m22``
      - ``eul_gdl``
      - control
      - ``wrong_bit``
      - ``gdl/1``
      - removed (line gone)
+     -
    * - ``m23``
      - ``eul_tcs``
      - control
      - ``wrong_bit``
      - ``rule_swap/1``
      - killed (survived ``menus/1`` first)
+     - 10
    * - ``m24``
      - ``eul_daq``
      - control
      - ``invert``
      - ``daq/1``
-     - killed
+     - line gone in the last run, which read the line number from before a
+       change of ``eul_daq.sv`` (old text on two lines); killed before
+     -
    * - ``m25``
      - ``eul_muo``
      - control
      - ``invert``
      - ``muons/1``
      - killed
+     - 10
    * - ``m26``
      - ``eul_egc``
      - data
      - ``drop``
      - ``egc/1``
      - killed
+     - 48
    * - ``m27``
      - ``eul_lnk``
      - control
      - ``drop``
-     - ``lane_errors/1``
+     - ``lnk/1``
      - killed
+     - 151
    * - ``m28``
      - ``eul_jet``
      - data
      - ``swap``
      - ``jets/1``
      - killed
+     - 59
    * - ``m29``
      - ``eul_srt``
      - data
      - ``drop``
      - ``srt/1``
      - killed
+     - 101
    * - ``m30``
      - ``eul_trk``
      - data
      - ``invert``
      - ``eg_corners/1``
      - killed
+     - 10
    * - ``m31``
      - ``eul_sum``
      - control
      - ``invert``
      - ``jets/1``
      - killed
+     - 8
    * - ``m32``
      - ``eul_tcs``
      - data
      - ``swap``
      - ``rates/1``
      - killed
+     - 10
    * - ``m33``
      - ``eul_muo``
      - control
      - ``wrong_bit``
      - ``muons/1``
      - equivalent by ``muo_equiv`` (survived ``muons/1`` first)
+     - 668

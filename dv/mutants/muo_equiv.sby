@@ -10,7 +10,8 @@ cover: mode cover
 cover: depth 40
 
 [engines]
-smtbmc bitwuzla
+prove: smtbmc bitwuzla
+cover: smtbmc yices
 
 [script]
 read_slang -DSYNTHESIS eul_pkg.sv eul_muo.sv eul_muo_gate.sv muo_equiv.sv --top muo_equiv

@@ -7,8 +7,8 @@ unmutated copy is never a kill.
 """
 
 import argparse
-import concurrent.futures
 import glob
+import hashlib
 import os
 import re
 import shutil
@@ -21,13 +21,21 @@ import time
 ROOT = os.path.abspath(os.path.join(os.path.dirname(__file__), "..", ".."))
 TABLE = os.path.join(ROOT, "dv", "mutants", "table.tsv")
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "note"]
-UNIT_TESTS = ("srt", "egc", "gdl")
+UNIT_TESTS = ("srt", "egc", "gdl", "lnk")
 LINKED = ("dv", "include", "syn", "Makefile")
 
-# the harness: each unit is verilated on its own, so a mutant rebuilds its
-# unit and the compiler cache serves every other object
-HIER_UNITS = ["eul_lnk", "eul_cal", "eul_egc", "eul_jet", "eul_sum", "eul_muo",
-              "eul_srt", "eul_trk", "eul_gdl", "eul_tcs", "eul_daq", "eul_csr"]
+# every copy of rtl/ is taken from one snapshot, made when the run starts
+SOURCE = ROOT
+
+# the units, as labelled in rtl/eul.f
+UNITS = ["eul_lnk", "eul_cal", "eul_egc", "eul_jet", "eul_sum", "eul_muo",
+         "eul_srt", "eul_trk", "eul_gdl", "eul_tcs", "eul_daq", "eul_csr"]
+
+# The harness verilates each of these units as a hierarchical block of its own, so a mutant
+# rebuilds its block only and links the base build's libraries for the rest. Verilator 5.052
+# compiles a block with parameters into the top instead of calling its library, so the other
+# units are verilated with the top, and a mutant in one of them rebuilds the top.
+HIER_UNITS = ["eul_sum", "eul_muo", "eul_trk", "eul_gdl", "eul_tcs", "eul_daq", "eul_csr"]
 VERILATE = ["verilator", "--cc", "--build", "--hierarchical", "--no-timing", "--assert",
             "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--top-module", "eul_top", "--prefix", "Vdut", "-Mdir", "obj"]
@@ -108,7 +116,7 @@ def make_copy(workdir):
     if os.path.exists(workdir):
         shutil.rmtree(workdir)
     os.makedirs(workdir)
-    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(workdir, "rtl"))
+    shutil.copytree(os.path.join(SOURCE, "rtl"), os.path.join(workdir, "rtl"))
     for name in LINKED:
         os.symlink(os.path.join(ROOT, name), os.path.join(workdir, name))
 
@@ -168,13 +176,50 @@ class Harness:
             return self.objects
 
 
-def build_harness(args, harness, workdir, log, jobs):
-    env = cache_env(args, workdir)
-    vlt = os.path.join(workdir, "hier.vlt")
-    with open(vlt, "w") as f:
+def write_hier_config(workdir):
+    with open(os.path.join(workdir, "hier.vlt"), "w") as f:
         f.write("`verilator_config\n")
         for unit in HIER_UNITS:
             f.write('hier_block -module "%s"\n' % unit)
+
+
+def link_harness(args, harness, workdir, log, libraries, top_dir=None):
+    """the testbench, the top's objects (the base build's unless given) and the block libraries
+
+    The top's own objects are linked one by one, never the archive that Verilator merges
+    them into, because that archive holds a copy of every block library.
+    """
+    env = cache_env(args, workdir)
+    objects = harness.build(log)
+    if not objects:
+        return "build error in the testbench"
+    base = os.path.join(args.out, "base", "harness", "obj")
+    top_dir = top_dir or base
+    top = sorted(glob.glob(os.path.join(top_dir, "Vdut*.o")))
+    if not top:
+        return "build error, no objects of the top"
+    code = run(["g++", "-o", os.path.join(workdir, "Vtb"), os.path.join(top_dir, "dut_rtl.o")] + objects + top
+               + libraries + [os.path.join(base, "libverilated.a"), "-lpthread"],
+               workdir, log, args.build_timeout, env)
+    if code != 0:
+        return "build error" if code is not None else "build time-out"
+    return ""
+
+
+def compile_glue(args, harness, workdir, log):
+    obj = os.path.join(workdir, "obj")
+    code = run(["ccache", "g++"] + CXXFLAGS + harness.include + ["-I" + obj, "-c",
+               os.path.join(ROOT, "dv", "tb", "dut_rtl.cpp"), "-o", os.path.join(obj, "dut_rtl.o")],
+               workdir, log, args.build_timeout, cache_env(args, workdir))
+    if code != 0:
+        return "build error" if code is not None else "build time-out"
+    return ""
+
+
+def build_harness(args, harness, workdir, log, jobs):
+    """the whole hierarchical build; the base build links it as every mutant does"""
+    env = cache_env(args, workdir)
+    write_hier_config(workdir)
     cmd = VERILATE + ["-j", str(jobs), "hier.vlt", "-f", "rtl/eul.f"]
     code = run(cmd, workdir, log, args.build_timeout, env)
     if code is None:
@@ -185,18 +230,203 @@ def build_harness(args, harness, workdir, log, jobs):
     if not objects:
         return "build error in the testbench"
     obj = os.path.join(workdir, "obj")
-    glue = os.path.join(obj, "dut_rtl.o")
-    code = run(["ccache", "g++"] + CXXFLAGS + harness.include + ["-I" + obj, "-c",
-               os.path.join(ROOT, "dv", "tb", "dut_rtl.cpp"), "-o", glue], workdir, log, args.build_timeout, env)
-    if code != 0:
-        return "build error" if code is not None else "build time-out"
-    libraries = [os.path.join(obj, "libVdut.a")]
-    libraries += sorted(glob.glob(os.path.join(obj, "V*", "libV*.a")))
-    libraries += [os.path.join(obj, "libverilated.a")]
-    code = run(["g++", "-o", os.path.join(workdir, "Vtb"), glue] + objects + libraries + ["-lpthread"],
-               workdir, log, args.build_timeout, env)
-    if code != 0:
-        return "build error" if code is not None else "build time-out"
+    error = compile_glue(args, harness, workdir, log)
+    if error:
+        return error
+    blocks = hier_blocks(workdir)
+    if not blocks or not os.path.exists(os.path.join(obj, "libverilated.a")):
+        return "build error, no hierarchical blocks or no libverilated.a in the build"
+    libraries = [block_library(workdir, b) for bs in blocks.values() for b in bs]
+    missing = [l for l in libraries if not os.path.exists(l)]
+    if missing:
+        return "build error, %s missing" % os.path.basename(missing[0])
+    return link_harness(args, harness, workdir, log, libraries)
+
+
+def hier_blocks(workdir):
+    """hierarchical blocks of each unit, from the top's Verilator arguments"""
+    blocks = {}
+    args_file = os.path.join(workdir, "obj", "Vdut__hierMkArgs.f")
+    if not os.path.exists(args_file):
+        return blocks
+    for line in open(args_file):
+        found = re.match(r"--hierarchical-block (\w+),(\w+)", line.strip())
+        if found:
+            blocks.setdefault(found.group(1), []).append(found.group(2))
+    return blocks
+
+
+def block_library(workdir, block):
+    return os.path.join(workdir, "obj", "V" + block, "lib%s.a" % block)
+
+
+def strip_comments(text):
+    return re.sub(r"//[^\n]*|/\*.*?\*/", " ", text, flags=re.S)
+
+
+def unit_files():
+    """unit of every source of rtl/eul.f, from the labels of its groups; the shared files and the top have none"""
+    units, unit = {}, None
+    for line in open(os.path.join(SOURCE, "rtl", "eul.f")):
+        line = line.strip()
+        label = re.match(r"//\s*(eul_\w+)\s*$", line)
+        if label:
+            unit = label.group(1) if label.group(1) in UNITS else None
+        elif line.startswith("rtl/"):
+            text = strip_comments(open(os.path.join(SOURCE, line)).read())
+            declared = re.findall(r"^\s*module\s+(\w+)", text, re.M)
+            units[line] = None if "eul_top" in declared else unit
+    return units
+
+
+def mutated_blocks(row, base_dir):
+    """the blocks of the unit that holds the mutated file (none when the top holds the unit),
+    or None when a whole build is needed
+
+    A file belongs to the unit whose group lists it in rtl/eul.f. Its modules and packages
+    must not be named in any source outside that unit, except for the unit itself in the
+    top, or another block could hold a copy of the mutated code.
+    """
+    units = unit_files()
+    unit = units.get(row["file"])
+    if not unit:
+        return None
+    names = re.findall(r"^\s*(?:module|package|interface)\s+(\w+)", strip_comments(
+        open(os.path.join(SOURCE, row["file"])).read()), re.M)
+    for path, owner in units.items():
+        if owner == unit:
+            continue
+        text = strip_comments(open(os.path.join(SOURCE, path)).read())
+        for name in names:
+            if name == unit and owner is None and "eul_top" in re.findall(r"^\s*module\s+(\w+)", text, re.M):
+                continue
+            if re.search(r"\b%s\b" % name, text):
+                return None
+    return hier_blocks(base_dir).get(unit, [])
+
+
+def digest(paths):
+    result = {}
+    for path in paths:
+        with open(path, "rb") as f:
+            result[os.path.basename(path)] = hashlib.sha256(f.read()).hexdigest()
+    return result
+
+
+def generated(directory, patterns):
+    return digest(p for pattern in patterns for p in glob.glob(os.path.join(directory, pattern)))
+
+
+def note(log, text):
+    with open(log, "a") as f:
+        f.write("mutants: %s\n" % text)
+
+
+def interface(wrapper):
+    """the wrapper of a block without its cost hints, which only the scheduling of several threads reads"""
+    return [l for l in open(wrapper) if not l.startswith("profile_data ")]
+
+
+def build_harness_mutant(args, harness, row, workdir, log, jobs):
+    """verilate and compile what holds the mutated unit, and link the base build's rest
+
+    A block that the top calls through its library is verilated and compiled on its own. A
+    unit that the top holds itself takes the top again, against the base build's wrappers of
+    every block. A part whose generated C++ or objects equal the base build's is linked from
+    the base. If no part changed, or the binary equals the base build's, the mutated line did
+    not reach the binary and the mutant is not run. A changed block interface takes a whole
+    build.
+    """
+    base_dir = os.path.join(args.out, "base", "harness")
+    base_obj = os.path.join(base_dir, "obj")
+    obj = os.path.join(workdir, "obj")
+    blocks = mutated_blocks(row, base_dir)
+    if blocks is None:
+        note(log, "%s is not inside one unit, so the whole harness is built" % row["file"])
+        return build_harness(args, harness, workdir, log, jobs)
+    top_code = "".join(open(f, errors="replace").read() for f in glob.glob(os.path.join(base_obj, "Vdut*.cpp")))
+    called = [b for b in blocks if "%s_protectlib_create" % b in top_code]
+    in_top = not blocks or len(called) < len(blocks)
+    env = cache_env(args, workdir)
+    write_hier_config(workdir)
+    os.makedirs(obj, exist_ok=True)
+    changed = []
+    for block in called:
+        prefix = "V" + block
+        arguments = os.path.join("obj", prefix + "__hierMkArgs.f")
+        shutil.copy(os.path.join(base_dir, arguments), os.path.join(workdir, arguments))
+        code = run(["verilator", "-f", arguments], workdir, log, args.build_timeout, env)
+        if code is None:
+            return "build time-out"
+        if code != 0:
+            return "build error"
+        if interface(os.path.join(obj, prefix, block + ".sv")) != interface(os.path.join(base_obj, prefix,
+                                                                                     block + ".sv")):
+            note(log, "the interface of %s changed, so the whole harness is built" % block)
+            shutil.rmtree(obj)
+            return build_harness(args, harness, workdir, log, jobs)
+        if generated(os.path.join(obj, prefix), ["*.cpp", "*.h"]) == generated(os.path.join(base_obj, prefix),
+                                                                              ["*.cpp", "*.h"]):
+            note(log, "%s generates the same C++ as in the base build" % block)
+            continue
+        code = run(["make", "-C", os.path.join(obj, prefix), "-f", prefix + ".mk", "-j", str(jobs),
+                    "VM_PREFIX=" + prefix], workdir, log, args.build_timeout, env)
+        if code is None:
+            return "build time-out"
+        if code != 0 or not os.path.exists(block_library(workdir, block)):
+            return "build error"
+        if generated(os.path.join(obj, prefix), ["*.o"]) == generated(os.path.join(base_obj, prefix), ["*.o"]):
+            note(log, "%s compiles to the same objects as in the base build" % block)
+            continue
+        changed.append(block)
+
+    top_dir = None
+    if in_top:
+        # the top again, against the base build's wrappers of every block
+        shutil.copy(os.path.join(base_obj, "Vdut__hierMkArgs.f"), obj)
+        for bs in hier_blocks(base_dir).values():
+            for block in bs:
+                os.makedirs(os.path.join(obj, "V" + block), exist_ok=True)
+                shutil.copy(os.path.join(base_obj, "V" + block, block + ".sv"), os.path.join(obj, "V" + block))
+        with open(os.path.join(obj, "Vdut_hier.mk"), "w") as f:
+            f.write("# the blocks are linked from the base build\n")
+        code = run(["verilator", "-f", os.path.join("obj", "Vdut__hierMkArgs.f")], workdir, log,
+                   args.build_timeout, env)
+        if code is None:
+            return "build time-out"
+        if code != 0:
+            return "build error"
+        if generated(obj, ["Vdut*.cpp", "Vdut*.h"]) == generated(base_obj, ["Vdut*.cpp", "Vdut*.h"]):
+            note(log, "the top generates the same C++ as in the base build")
+        else:
+            targets = [os.path.basename(c)[:-4] + ".o" for c in glob.glob(os.path.join(obj, "Vdut*.cpp"))]
+            code = run(["make", "-C", obj, "-f", "Vdut.mk", "-j", str(jobs)] + sorted(targets), workdir, log,
+                       args.build_timeout, env)
+            if code is None:
+                return "build time-out"
+            if code != 0:
+                return "build error"
+            error = compile_glue(args, harness, workdir, log)
+            if error:
+                return error
+            if generated(obj, ["Vdut*.o"]) == generated(base_obj, ["Vdut*.o"]):
+                note(log, "the top compiles to the same objects as in the base build")
+            else:
+                top_dir = obj
+                changed.append("the top")
+
+    if not changed:
+        return "not run, the mutated line leaves the build as in the base build"
+    note(log, "rebuilt %s, the rest comes from the base build" % ", ".join(changed))
+    libraries = []
+    for bs in hier_blocks(base_dir).values():
+        for block in bs:
+            libraries.append(block_library(workdir if block in changed else base_dir, block))
+    error = link_harness(args, harness, workdir, log, libraries, top_dir)
+    if error:
+        return error
+    if digest([os.path.join(workdir, "Vtb")]) == digest([os.path.join(base_dir, "Vtb")]):
+        return "not run, the mutant's binary equals the base build's"
     return ""
 
 
@@ -243,17 +473,19 @@ def prove(args, row, workdir, log):
     """'equivalent', 'proof failed' or 'proof time-out', from eqy on the unit named in the note"""
     top = re.match(r"eqy (\w+):", row["note"]).group(1)
     lists = {}
-    for side, base in (("gold", ROOT), ("gate", workdir)):
+    for side, base in (("gold", SOURCE), ("gate", workdir)):
         lists[side] = os.path.join(workdir, side + ".f")
         with open(lists[side], "w") as f:
-            for line in open(os.path.join(ROOT, "rtl", "eul.f")):
+            for line in open(os.path.join(SOURCE, "rtl", "eul.f")):
                 f.write(line.replace("+incdir+rtl", "+incdir+" + os.path.join(base, "rtl"))
                         .replace("rtl/", os.path.join(base, "rtl") + "/"))
     config = os.path.join(workdir, "proof.eqy")
     with open(config, "w") as f:
         for side in ("gold", "gate"):
             f.write("[%s]\nread_slang -DSYNTHESIS -f %s --top %s\nprep -top %s\n\n" % (side, lists[side], top, top))
-        f.write("[strategy sat]\nuse sat\ndepth 10\n")
+        # one partition for each matched net instead of one for each of its bits: the same
+        # proof, with a fiftieth of the yosys runs
+        f.write("[partition *]\nmerge * \\0\n\n[strategy sat]\nuse sat\ndepth 10\n")
     code = run(["eqy", "-f", "-j", str(args.build_jobs), "-d", os.path.join(workdir, "proof"), config],
                workdir, log, args.proof_timeout)
     if code is None:
@@ -285,12 +517,12 @@ def prove_sby(args, row, workdir, log):
             if stripped.startswith("["):
                 section = stripped
             elif section == "[files]" and stripped and not stripped.startswith("#"):
-                line = os.path.join(ROOT, stripped) + "\n"
+                line = os.path.join(SOURCE if stripped.startswith("rtl/") else ROOT, stripped) + "\n"
             elif section == "[tasks]" and stripped and not stripped.startswith("#"):
                 tasks += 1
             out.write(line)
         out.write("%s_gate.sv %s\n" % (unit, gate))
-    code = run(["sby", "-f", config], workdir, log, args.proof_timeout)
+    code = run(["sby", "-f", "-j", str(args.build_jobs), config], workdir, log, args.proof_timeout)
     if code is None:
         return "proof time-out"
     # every task of the configuration must end in PASS (a file without tasks has one)
@@ -308,46 +540,78 @@ def kind_of(test):
     return name if name in UNIT_TESTS else "harness"
 
 
-def build(args, harness, kind, workdir, log, jobs):
+def unit_of(row):
+    return unit_files().get(row["file"]) or ""
+
+
+def schedule(tasks, jobs):
+    """run (name, needs, function) tasks on jobs threads, each as soon as its needs are done
+
+    The list is in order of priority, so a free thread takes the first task whose needs are met.
+    """
+    pending = list(tasks)
+    done = set()
+    names = set(t[0] for t in tasks)
+    for name, needs, _ in tasks:
+        if not needs <= names:
+            raise ValueError("task %s needs an unknown task" % name)
+    ready = threading.Condition()
+
+    def worker():
+        while True:
+            with ready:
+                while True:
+                    task = next((t for t in pending if t[1] <= done), None)
+                    if task or not pending:
+                        break
+                    ready.wait()
+                if not task:
+                    return
+                pending.remove(task)
+            try:
+                task[2]()
+            finally:
+                with ready:
+                    done.add(task[0])
+                    ready.notify_all()
+
+    threads = [threading.Thread(target=worker) for _ in range(max(1, jobs))]
+    for thread in threads:
+        thread.start()
+    for thread in threads:
+        thread.join()
+
+
+def base_build(args, harness, kind, errors):
+    workdir = os.path.join(args.out, "base", kind)
+    make_copy(workdir)
+    start = time.time()
     if kind == "harness":
-        return build_harness(args, harness, workdir, log, jobs)
-    return build_unit(args, kind, workdir, log, jobs)
+        error = build_harness(args, harness, workdir, os.path.join(workdir, "build.log"), args.jobs)
+    else:
+        error = build_unit(args, kind, workdir, os.path.join(workdir, "build.log"), args.jobs)
+    errors[kind] = error
+    say("base %-9s build %s (%.0f s)" % (kind, error or "ok", time.time() - start))
 
 
-def run_base(args, harness, kinds, tests):
+def base_test(args, test, errors, results):
     """the unmutated copy must pass every named test, or no mutant of that test can be judged"""
-
-    def one(kind):
-        results = {}
-        workdir = os.path.join(args.out, "base", kind)
-        make_copy(workdir)
-        log = os.path.join(workdir, "build.log")
-        start = time.time()
-        # the base builds run before any mutant, so each may use every core
-        error = build(args, harness, kind, workdir, log, len(os.sched_getaffinity(0)))
-        say("base %-9s build %s (%.0f s)" % (kind, error or "ok", time.time() - start))
-        for test in sorted(t for t in tests if kind_of(t) == kind):
-            if error:
-                results[test] = error
-                continue
-            start = time.time()
-            outcome = run_test(args, test, workdir, os.path.join(workdir, test.replace("/", ".") + ".log"))
-            results[test] = "" if outcome == "pass" else "fails unmutated (%s)" % outcome
-            say("base %-9s test %-16s %s (%.0f s)" % (kind, test, outcome, time.time() - start))
-        return results
-
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        for part in pool.map(one, kinds):
-            results.update(part)
-    return results
+    kind = kind_of(test)
+    if errors.get(kind, "not built"):
+        results[test] = errors.get(kind, "not built")
+        return
+    workdir = os.path.join(args.out, "base", kind)
+    start = time.time()
+    outcome = run_test(args, test, workdir, os.path.join(workdir, test.replace("/", ".") + ".log"))
+    results[test] = "" if outcome == "pass" else "fails unmutated (%s)" % outcome
+    say("base %-9s test %-16s %s (%.0f s)" % (kind, test, outcome, time.time() - start))
 
 
 def run_mutant(args, harness, row, base):
     workdir = os.path.join(args.out, row["id"])
     start = time.time()
-    if base.get(row["test"]):
-        return "not run", "test %s %s" % (row["test"], base[row["test"]]), 0.0
+    if not is_proof(row) and base.get(row["test"], "was not run"):
+        return "not run", "test %s %s" % (row["test"], base.get(row["test"], "was not run")), 0.0
     make_copy(workdir)
     log = os.path.join(workdir, "run.log")
     try:
@@ -358,7 +622,11 @@ def run_mutant(args, harness, row, base):
         return prove(args, row, workdir, log), note, time.time() - start
     if row["note"].startswith("sby "):
         return prove_sby(args, row, workdir, log), note, time.time() - start
-    error = build(args, harness, kind_of(row["test"]), workdir, log, args.build_jobs)
+    kind = kind_of(row["test"])
+    if kind == "harness":
+        error = build_harness_mutant(args, harness, row, workdir, log, args.build_jobs)
+    else:
+        error = build_unit(args, kind, workdir, log, args.build_jobs)
     if error:
         return error.split(",")[0], error, time.time() - start
     outcome = run_test(args, row["test"], workdir, log)
@@ -375,7 +643,7 @@ def main():
     ap.add_argument("--build-jobs", type=int, default=1, help="compile jobs of one build")
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one test run, in seconds")
     ap.add_argument("--build-timeout", type=int, default=3600)
-    ap.add_argument("--proof-timeout", type=int, default=3600, help="wall-clock limit of one eqy run, in seconds")
+    ap.add_argument("--proof-timeout", type=int, default=3600, help="wall-clock limit of one proof, in seconds")
     ap.add_argument("--out", default=os.path.join(ROOT, "build", "mutants"))
     ap.add_argument("--cache", default=os.path.join(ROOT, "build", "ccache"))
     ap.add_argument("--only", default="", help="comma-separated ids")
@@ -385,7 +653,7 @@ def main():
     args.cache = os.path.abspath(args.cache)
 
     for tool in ("verilator", "ccache", "g++", "make", "eqy", "sby", "yosys-smtbmc", "yosys-abc",
-                 "bitwuzla"):
+                 "bitwuzla", "yices-smt2"):
         if not shutil.which(tool):
             sys.exit("mutants: %s is not on PATH" % tool)
 
@@ -401,32 +669,47 @@ def main():
         if not re.fullmatch(r"[a-z_0-9]+/\d+", row["test"]):
             sys.exit("mutants: %s names no test" % row["id"])
     os.makedirs(args.out, exist_ok=True)
+    global SOURCE
+    SOURCE = os.path.join(args.out, "source")
+    if os.path.exists(SOURCE):
+        shutil.rmtree(SOURCE)
+    shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(SOURCE, "rtl"))
     harness = Harness(args)
 
     start = time.time()
     tests = set(r["test"] for r in active if not is_proof(r))
     kinds = sorted(set(kind_of(t) for t in tests))
-    base = run_base(args, harness, kinds, tests)
+    errors, base, results = {}, {}, {}
 
-    results = {}
-    with concurrent.futures.ThreadPoolExecutor(max_workers=max(1, args.jobs)) as pool:
-        # proofs take longest, so they start first
-        ordered = sorted(active, key=lambda r: not is_proof(r))
-        futures = {pool.submit(run_mutant, args, harness, row, base): row for row in ordered}
-        for future in concurrent.futures.as_completed(futures):
-            row = futures[future]
-            try:
-                status, note, took = future.result()
-            except Exception as error:  # a runner fault must show as a mutant that did not run
-                status, note, took = "not run", "runner error: %s" % error, 0.0
-            waived = row["note"].startswith("waived")
-            if status == "survived" and waived:
-                status = "waived"
-                note = row["note"]
-            results[row["id"]] = status
-            say("%-4s %-9s %-22s %-10s %-7s %-14s %4.0f s%s" % (
-                row["id"], status, "%s:%s" % (os.path.basename(row["file"]), row["line"]), row["operator"],
-                row["class"], row["test"], took, "  " + note if note else ""))
+    def judge(row):
+        try:
+            status, note, took = run_mutant(args, harness, row, base)
+        except Exception as error:  # a runner fault must show as a mutant that did not run
+            status, note, took = "not run", "runner error: %s" % error, 0.0
+        if status == "survived" and row["note"].startswith("waived"):
+            status = "waived"
+            note = row["note"]
+        results[row["id"]] = status
+        say("%-4s %-9s %-22s %-10s %-7s %-14s %4.0f s%s" % (
+            row["id"], status, "%s:%s" % (os.path.basename(row["file"]), row["line"]), row["operator"],
+            row["class"], row["test"], took, "  " + note if note else ""))
+
+    # The harness build is the longest step and every top-level mutant waits for it, so it
+    # starts first with every job. The proofs, the unit testbenches and their mutants fill
+    # the other thread meanwhile, and the top-level mutants come last, in short pieces that
+    # keep both threads busy to the end. A proof runs on one thread.
+    proofs = [r for r in active if is_proof(r)]
+    builds = sorted(kinds, key=lambda k: k != "harness")
+    tasks = [("build:" + k, set(), lambda k=k: base_build(args, harness, k, errors)) for k in builds[:1]]
+    tasks += [("row:" + r["id"], set(), lambda r=r: judge(r)) for r in proofs]
+    tasks += [("build:" + k, set(), lambda k=k: base_build(args, harness, k, errors)) for k in builds[1:]]
+    tests_first = sorted(tests, key=lambda t: kind_of(t) == "harness")
+    tasks += [("test:" + t, {"build:" + kind_of(t)}, lambda t=t: base_test(args, t, errors, base))
+              for t in tests_first]
+    others = [r for r in active if not is_proof(r)]
+    others.sort(key=lambda r: (kind_of(r["test"]) == "harness", unit_of(r) != "eul_lnk"))
+    tasks += [("row:" + r["id"], {"test:" + r["test"]}, lambda r=r: judge(r)) for r in others]
+    schedule(tasks, args.jobs)
 
     counts = {}
     for status in results.values():
