@@ -4,8 +4,9 @@ FORMAL_DIR    := build/formal
 FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
 FORMAL_TOOLS  := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 SBY           ?= sby
+FORMAL_JOBS   ?= 2
 
-.PHONY: formal formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
+.PHONY: formal formal-all formal-tools $(addprefix formal-,$(FORMAL_PROOFS))
 
 formal-tools:
 	@status=0; for tool in $(FORMAL_TOOLS); do \
@@ -24,7 +25,11 @@ $(addprefix formal-,$(FORMAL_PROOFS)): formal-%: formal-tools
 	  echo "FAIL $* (sby rc=$$rc, $${secs} s, see $(FORMAL_DIR)/$*.log)" > $(FORMAL_DIR)/$*.result; \
 	fi; cat $(FORMAL_DIR)/$*.result
 
-formal: $(addprefix formal-,$(FORMAL_PROOFS))
+# each proof runs on one core, so the proofs run side by side
+formal:
+	@$(MAKE) --no-print-directory -j $(FORMAL_JOBS) formal-all
+
+formal-all: $(addprefix formal-,$(FORMAL_PROOFS))
 	@n=$$(cat $(addprefix $(FORMAL_DIR)/,$(addsuffix .result,$(FORMAL_PROOFS))) | grep -c '^PASS'); \
 	echo "formal: $$n of $(words $(FORMAL_PROOFS)) proofs passed"; \
 	test $$n -eq $(words $(FORMAL_PROOFS))
