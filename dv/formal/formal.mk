@@ -1,7 +1,9 @@
 # proofs of dv/formal, one PASS or FAIL line each
 
 FORMAL_DIR    := build/formal
-FORMAL_PROOFS := $(sort $(basename $(notdir $(wildcard dv/formal/*.sby))))
+# the longest proofs start first
+FORMAL_LONG   := swap_cal_copy csr_copy daq_order_cover daq_order swap_gdl_copy rate_wrap
+FORMAL_PROOFS := $(FORMAL_LONG) $(filter-out $(FORMAL_LONG),$(sort $(basename $(notdir $(wildcard dv/formal/*.sby)))))
 FORMAL_TOOLS  := sby yosys yosys-abc yosys-smtbmc yices-smt2 bitwuzla
 SBY           ?= sby
 FORMAL_JOBS   ?= 2
