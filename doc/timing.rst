@@ -1,5 +1,5 @@
-Placed timing
-=============
+Placed and routed timing
+========================
 
 Every unit is built for ASAP7 at 400 MHz (2,500 ps). The timing in this page
 comes from the OpenROAD flow run on one unit at a time, with the unit as the
@@ -14,7 +14,7 @@ every unit:
      - Value
    * - clock period (``clk_i``)
      - 2,500 ps
-   * - clock uncertainty
+   * - clock uncertainty, for setup and hold
      - 50 ps
    * - input delay, maximum and minimum
      - 750 ps and 300 ps
@@ -22,46 +22,168 @@ every unit:
      - 750 ps and 0 ps
    * - setup corner
      - WC (slow-slow cell libraries)
-   * - hold corner
-     - BC (fast-fast cell libraries)
+   * - hold corners
+     - BC (fast-fast cell libraries) and WC
 
 The RAM macros have one timing view, which is read for both corners.
 
 Method
 ------
 
-``make pnr UNIT=<unit>`` runs the whole flow. The figures below stop after
-clock tree synthesis, which is the flow's ``cts`` target called with the same
-settings as the ``pnr`` recipe in the Makefile::
+A unit is taken through the whole flow, to detailed route and the final
+database, by the ``pnr`` target of the Makefile::
+
+   make pnr UNIT=<unit> RUN=<run> PARAMS="<parameter> <value> ..."
+
+``RUN`` names the run folder ``build/pnr/<run>`` and defaults to the unit.
+``PARAMS`` gives top-level parameters as name and value pairs, which
+``syn/config.mk`` hands to the flow as ``VERILOG_TOP_PARAMS``, so a reduced
+run uses the same configuration and constraints as a full one. The runs in
+this page were made with ``NUM_CORES=3``, ``TMPDIR=/tmp`` and
+``SKIP_REPORT_METRICS=1``. The last setting leaves out the flow's own report
+files, whose power report alone took over 20 minutes per stage on
+``eul_sum``, and changes nothing in the design.
+
+The routed figures are printed by ``make pnr-report``, which runs
+``syn/pnr_report.py`` over every folder under ``build/pnr``. For each run it
+opens the final database (``6_final.odb``) in OpenROAD through the flow's
+own load script, with the final constraints, propagated clocks and the
+parasitics that the flow extracted from the routed wires (``6_final.spef``),
+and reads the worst setup slack at WC and the worst hold slack at BC and at
+WC. A signal net with two or more pins and no wire counts as unrouted. The
+router DRC count is the last violation count of the detailed route log. The
+script fails on a missing file or figure, on negative slack, on a DRC
+violation and on an unrouted net.
+
+Two settings of ``syn/config.mk`` concern hold:
+
+* Hold is repaired with a margin of 15 ps (``HOLD_SLACK_MARGIN``), after
+  clock tree synthesis and again after global routing, because detailed
+  routing moves the hold slack of paths that the repair left at zero.
+* The hold buffers of the library (``HB1xp67`` to ``HB4xp67``) can be used.
+  The platform keeps every cell with ``xp`` in its name out of the flow, so
+  the configuration names those families one by one and leaves the hold
+  buffers out of the list (see Hold repair).
+
+Results after global route
+--------------------------
+
+``make pnr UNIT=eul_tcs`` and ``make pnr UNIT=eul_daq`` have been run with
+these settings through clock tree synthesis and global route, including the
+flow's repair after global route. Their detailed route is not part of the
+figures below, so ``make pnr-report`` does not yet pass for them. The slacks
+were read by hand in OpenROAD from ``5_1_grt.odb`` and ``5_1_grt.sdc`` of
+each run, with propagated clocks and global-route parasitics
+(``estimate_parasitics -global_routing``), using ``worst_slack -corner``.
+Instances are every instance in that database. Slacks are in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Instances
+     - Setup at WC
+     - Hold at BC
+     - Hold at WC
+     - Hold buffers (clock tree, global route)
+   * - ``eul_tcs``
+     - full, with the rate counters
+     - 16,838
+     - +822.1
+     - +15.9
+     - +46.5
+     - 1,648 and 0
+   * - ``eul_daq``
+     - full
+     - 15,208
+     - +1,082.8
+     - +15.4
+     - +68.7
+     - 2,121 and 92
+
+Both units meet setup and hold at both corners after global route, with the
+hold margin of 15 ps held at BC. The worst setup path of ``eul_tcs`` ends in
+the orbit ring of the rate counters (``ring_orbit_q``), and that of
+``eul_daq`` is the output ``m_axis_tdata_o``. The worst hold endpoints at BC
+are the write data of a register file of ``u_rules.u_history`` in
+``eul_tcs`` and the write data (``wd_in``) of the RAM in ``eul_daq``, which
+missed by 15.6 ps in the earlier routed run of ``eul_daq``. Detailed routing
+adds coupling and detours, so the routed slacks will differ from these.
+
+Hold repair
+-----------
+
+The 50 ps clock uncertainty applies to hold as well as to setup, and the RAM
+macros have a hold time of 50 ps on every input. A register that loads
+another register's output through one or two gates, and a macro input
+driven from a register, therefore need 20 to 70 ps of added delay at BC.
+``eul_tcs`` and ``eul_daq`` each have about 2,000 such endpoints after clock
+tree synthesis. The flow's hold repair inserts at most 20 percent of the
+instance count as buffers and stops with RSZ-0060 when it reaches that
+limit. Without the library's hold buffers it can only use ``BUFx2`` and
+larger buffers, which add little delay each, and both units reached the
+limit before the margin.
+
+The effect of the hold buffers was measured by hand. The placed database
+of an earlier ``make pnr UNIT=eul_tcs``, made with the margin but without
+the hold buffers, was taken through the flow's ``cts`` target again without
+its timing repair (``SKIP_CTS_REPAIR_TIMING=1``), and ``repair_timing -hold
+-hold_margin 15`` was run on the result in OpenROAD with placement
+parasitics:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cells allowed for hold
+     - Buffers inserted
+     - Hold at BC
+     - Hold at WC
+     - Result
+   * - ``BUFx2`` and larger
+     - 3,051
+     - +0.18
+     - +10.42
+     - RSZ-0060, buffer limit reached
+   * - with ``HB1xp67`` to ``HB4xp67``
+     - 1,871
+     - +15.08
+     - +15.14
+     - margin met
+
+The same repair with the hold buffers on a database of ``eul_daq`` made in
+the same way inserted
+1,967 buffers and left +15.03 ps at BC and +15.16 ps at WC. The earlier
+routed result of ``eul_daq``, −15.6 ps at BC on the write data of its RAM,
+was made with neither the margin nor the hold buffers, and a repeat with a
+30 ps margin stopped at the buffer limit.
+
+Results after clock tree synthesis, earlier settings
+----------------------------------------------------
+
+Every figure from here to the end of ``eul_gdl`` by sub-units was taken
+before the hold settings above, with a hold margin of zero, without the
+hold buffers and with ``DFFHQx4`` still in use. They stop after clock tree synthesis, which
+is the flow's ``cts`` target called with the settings of the ``pnr``
+recipe::
 
    make -C $FLOW_HOME DESIGN_CONFIG=$PWD/syn/config.mk EUL_ROOT=$PWD \
      UNIT=<unit> WORK_HOME=$PWD/build/pnr/<unit> NUM_CORES=3 cts
 
-``TMPDIR`` is set to ``/tmp``. The earlier runs used ``NUM_CORES=2`` and the
-``eul_sum`` run ``NUM_CORES=4``. The reduced runs (see below) add their
-top-level parameters with ``VERILOG_TOP_PARAMS`` and set
-``SKIP_REPORT_METRICS=1``, which leaves out the flow's own report files.
-Those reports change nothing in the design, but their power report alone
-took over 20 minutes per stage on ``eul_sum``.
-
-At that point the design is placed, buffered and resized by
-``repair_design``, the clock tree is built, and ``repair_timing`` has run for
-setup and hold with the default margins of zero. The slacks were read in
+The earlier runs used ``NUM_CORES=2`` and the ``eul_sum`` run
+``NUM_CORES=4``, and the reduced runs set their parameters with
+``VERILOG_TOP_PARAMS`` directly. At that point the design is placed,
+buffered and resized by ``repair_design``, the clock tree is built, and
+``repair_timing`` has run for setup and hold. The slacks were read in
 OpenROAD from ``4_cts.odb`` and ``4_cts.sdc`` with propagated clocks and
 placement parasitics (``estimate_parasitics -placement``), using
 ``worst_slack -corner`` and ``report_checks`` per corner. These are not
-routed figures. Detailed routing adds wire load and coupling, and hold
-slacks that the flow left at about zero will move.
-
-Results after clock tree synthesis
-----------------------------------
+routed figures.
 
 Instances are every instance in the database after clock tree synthesis,
 including tap cells, buffers, hold buffers and clock buffers. Slacks are in
-picoseconds, and the worst setup slack is taken over all path groups. Every
-figure in this table was measured with the flow's ``cts`` target as given
-under Method, and a unit marked "reduced" was run at the size given under
-Reduced runs.
+picoseconds, and the worst setup slack is taken over all path groups. A unit
+marked "reduced" was run at the size given under Reduced runs.
 
 .. list-table::
    :header-rows: 1
@@ -294,11 +416,10 @@ repair.
 Reduced runs
 ------------
 
-A unit of more than 40,000 cells after synthesis is too large for a run to
-clock tree synthesis in the time and memory available, so it is run with
-fewer copies of its repeated slice. Each such unit has a parameter for this,
-whose default builds the full unit, so simulation and ``make synth`` are not
-affected. The ports keep their full width, and the slices not built read
+A unit of more than 40,000 cells after synthesis is too large for a run in
+the time and memory available, so it is run with fewer copies of its
+repeated slice. Each such unit has a parameter for this, whose default
+builds the full unit, so simulation and ``make synth`` are not affected. The ports keep their full width, and the slices not built read
 their inputs as zero or drive zero, so synthesis removes them. Every stage
 of a built slice is the same logic as in the full unit. What a reduced run
 leaves out is the area of the other slices and the longer wires and larger
@@ -311,7 +432,7 @@ unit, so their paths read somewhat optimistic.
 
    * - Unit
      - Cells after synthesis, full unit
-     - Reduced run (``VERILOG_TOP_PARAMS``)
+     - Reduced run (``PARAMS``)
      - Cells after synthesis, reduced
      - Left out
    * - ``eul_lnk``
@@ -425,8 +546,8 @@ buffer and two hold buffers. The register file has a single timing view
 with a 50 ps hold time, which is read at both corners. At WC the clock
 reaches the macro 301 ps after the edge, later than the 300 ps minimum input
 delay plus about 94 ps of buffers, so these paths are worst at the slow
-corner. The flow's hold repair did not close them: eight endpoints remain
-between −5.1 and −7.2 ps.
+corner. The hold repair of those settings did not close them: eight
+endpoints remained between −5.1 and −7.2 ps.
 
 Unit settings
 -------------
@@ -436,24 +557,24 @@ die perimeter (404 um) holds only 4,148 pin positions and pin placement
 fails, so ``syn/config.mk`` sets a core utilization of 20 percent for this
 unit alone. Placement density stays at 0.60.
 
-``eul_srt`` is parameterized. The flow takes top-level parameters through
-``VERILOG_TOP_PARAMS``, and the run used the shape of the muon sorter
-(``u_srt_mu`` in ``eul_top``)::
+``eul_srt`` is parameterized, and its three shapes in ``eul_top`` are run
+with the parameters of ``u_srt_mu``, ``u_srt_eg`` and ``u_srt_jet``::
 
-   VERILOG_TOP_PARAMS="NumIn 16 NumOut 8 NumInRows 1 ItemW 34 KeyW 9 OutCycle 8"
+   make pnr UNIT=eul_srt RUN=eul_srt_mu PARAMS="NumIn 16 NumOut 8 NumInRows 1 ItemW 34 KeyW 9 OutCycle 8"
+   make pnr UNIT=eul_srt RUN=eul_srt_eg PARAMS="NumIn 32 NumOut 12 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
+   make pnr UNIT=eul_srt RUN=eul_srt_jet PARAMS="NumIn 16 NumOut 12 NumInRows 10 ItemW 26 KeyW 16 OutCycle 23"
 
-The shapes of the e/gamma and jet sorters (``u_srt_eg`` and ``u_srt_jet``)
-are::
-
-   VERILOG_TOP_PARAMS="NumIn 32 NumOut 12 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
-   VERILOG_TOP_PARAMS="NumIn 16 NumOut 12 NumInRows 10 ItemW 26 KeyW 16 OutCycle 23"
+The tables of ``eul_gdl`` are one module (``eul_gdl_tbl``) with the row
+width as its parameter, 2,944 bits for the condition table and 728 bits for
+the algorithm table. The condition table has 8,853 ports, so
+``syn/config.mk`` gives ``eul_gdl_tbl`` a core utilization of 15 percent.
 
 ``eul_gdl`` by sub-units
 ------------------------
 
 ``eul_gdl`` is too large to be taken through the flow in one run, so its
 sub-units were run on their own with the unit as the top level, the same
-configuration and constraints, and the method above. The pair kinematics
+configuration and constraints, and the earlier settings. The pair kinematics
 (``eul_gdl_pair``) was run with the flow's ``cts`` target and
 ``UNIT=eul_gdl_pair``. One condition engine (``eul_gdl_eng``) was run with
 ``UNIT=eul_gdl_eng`` and the value of ``Copies`` that ``eul_gdl`` gives its
@@ -558,29 +679,59 @@ In the sub-unit runs these connections are ports with the input and output
 delays of ``syn/constraints.sdc``, so the timing of ``eul_gdl`` as one unit
 is still open.
 
-Hold of ``eul_daq``
--------------------
+Units not routed
+----------------
 
-``make pnr UNIT=eul_daq`` has been run to completion with setup at
-+1,247 ps (WC), hold at −15.6 ps (BC) on the flop-to-macro ``wd_in`` paths
-and no DRC errors. One repeat was made with ``HOLD_SLACK_MARGIN=30`` (ps)
-and no other change. At clock tree synthesis the hold repair found 2,408
-endpoints under the margin, inserted 2,515 hold buffers and stopped with
-RSZ-0060 (maximum buffer count reached), so the flow ended there. The margin
-is not set in ``syn/config.mk``, and the hold violation of ``eul_daq`` is
-still open.
-
-Units not run
--------------
+No unit has yet been taken through detailed route with the settings of this
+page. The earlier figures, where they exist, are given above.
 
 .. list-table::
    :header-rows: 1
 
-   * - Unit
-     - Reason
-   * - ``eul_gdl``
-     - Not run as one unit. Two of its sub-units are given above.
+   * - Unit or run
+     - Size to run
+     - Earlier result
+   * - ``eul_tcs``, ``eul_daq``
+     - full
+     - after global route with these settings (above)
+   * - ``eul_srt`` (muon shape)
+     - full
+     - after clock tree synthesis
+   * - ``eul_gdl_eng``
+     - full, ``Copies 8``
+     - after clock tree synthesis
+   * - ``eul_gdl_algo``
+     - full
+     - none
+   * - ``eul_gdl_tbl``, algorithm and condition tables
+     - full, ``Width 728`` and ``Width 2944``
+     - none
+   * - ``eul_csr``
+     - full
+     - after clock tree synthesis
+   * - ``eul_trk``
+     - full
+     - after clock tree synthesis
+   * - ``eul_srt`` (jet shape)
+     - reduced, as under Reduced runs
+     - after clock tree synthesis
    * - ``eul_srt`` (e/gamma shape)
-     - Not run. The reduced shape with six outputs is still 45,615 cells after synthesis, because its 32-input compare stage dominates. A narrower run has not been made yet.
-   * - ``eul_daq``
-     - Not run to clock tree synthesis with default settings. Its routed result is given above.
+     - reduced, with fewer inputs, not yet chosen
+     - none
+   * - ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc``
+     - reduced, as under Reduced runs
+     - after clock tree synthesis
+   * - ``eul_muo``, ``eul_sum``
+     - reduced, parameters not yet chosen
+     - after global placement (``eul_muo``) and clock tree synthesis (``eul_sum``), both full
+   * - ``eul_gdl_pair``
+     - full (61,760 cells, about 18 GB)
+     - after clock tree synthesis
+   * - ``eul_gdl``
+     - reduced engine count, which needs a parameter for the number of engines built
+     - none
+
+A full ``eul_lnk`` would keep the link-ready AND at its 76 terms, which the
+reduced run cuts to 16. The wiring between the pair unit, the engines and
+the algorithm units of ``eul_gdl`` is only timed in a run of ``eul_gdl``
+itself.

@@ -11,6 +11,12 @@ export VERILOG_INCLUDE_DIRS = $(EUL_ROOT)/rtl
 export VERILOG_DEFINES = -DEUL_ASAP7
 export SDC_FILE = $(EUL_ROOT)/syn/constraints.sdc
 
+# a reduced size is set by top-level parameters, given as name and value pairs
+PARAMS ?=
+ifneq ($(strip $(PARAMS)),)
+export VERILOG_TOP_PARAMS = $(PARAMS)
+endif
+
 export SYNTH_HDL_FRONTEND = slang
 export SYNTH_ARGS = -noabc
 export SYNTH_HIERARCHICAL = 0
@@ -47,6 +53,11 @@ ifeq ($(UNIT),eul_gdl_eng)
 export CORE_UTILIZATION = 10
 endif
 
+# the condition table of eul_gdl (Width 2944) has 8,853 ports
+ifeq ($(UNIT),eul_gdl_tbl)
+export CORE_UTILIZATION = 15
+endif
+
 # the reduced runs of eul_lnk and eul_cal keep every port of the full unit,
 # which needs a die perimeter of 691 um and 555 um
 ifeq ($(UNIT),eul_lnk)
@@ -55,6 +66,18 @@ endif
 ifeq ($(UNIT),eul_cal)
 export CORE_UTILIZATION = 30
 endif
+
+# The platform keeps every xp cell out, the hold buffers HB1xp67 to HB4xp67
+# too, and the hold repair then runs out of buffers, so the xp families are
+# named one by one without HB. DFFHQx4 stays out as in make synth. The
+# platform sets this list after the design config is read, hence the override.
+override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* \
+	INVxp*_ASAP7* MAJIxp*_ASAP7* N*xp*_ASAP7* O*xp*_ASAP7* X*xp*_ASAP7* \
+	SDF* ICG* DFFHQx4*
+
+# hold is repaired with a margin, because routed wires move the hold slack
+# of paths that placement left at zero
+export HOLD_SLACK_MARGIN ?= 15
 
 export PLACE_DENSITY = 0.60
 export NUM_CORES := $(shell nproc)
