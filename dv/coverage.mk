@@ -1,38 +1,22 @@
 # line and branch coverage of eul_top over the regression list, and the cover points
 
-COVERAGE_DIR    := build/coverage
-COVERAGE_BIN    := $(COVERAGE_DIR)/Vtb
-COVERAGE_LIB    := $(COVERAGE_DIR)/obj/Vdut__ALL.a
 COVERAGE_DATA   := $(COVERAGE_DIR)/dat
 COVERAGE_MERGED := $(COVERAGE_DIR)/merged.dat
 COVERAGE_INFO   := $(COVERAGE_DIR)/coverage.info
-COVERAGE_BINDS  := $(shell sed -n 's,^\(dv/cover/[^ ]*\.sv\)$$,\1,p' dv/cover/eul_cover.f 2>/dev/null)
 COVERAGE_TARGET := 90
 COVERAGE_JOBS   ?= 4
 
-.PHONY: coverage coverage-harness
+.PHONY: coverage
 
-coverage-harness: $(COVERAGE_BIN)
-
-# the cover points are bound into the units from dv/cover, in this build only
-$(COVERAGE_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/cover/eul_cover.f $(COVERAGE_BINDS) \
-  dv/tb.mk dv/coverage.mk
-	@mkdir -p $(COVERAGE_DIR)
-	verilator --cc --build -j $(COVERAGE_JOBS) --no-timing --assert \
-	  --coverage-line --coverage-user \
-	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module eul_top --prefix Vdut -Mdir $(COVERAGE_DIR)/obj -f rtl/eul.f -f dv/cover/eul_cover.f
-
-$(COVERAGE_BIN): $(COVERAGE_LIB) $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC)
-	g++ $(HARNESS_CFLAGS) -DVM_COVERAGE=1 -I$(COVERAGE_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
-	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_MODEL_SRC) \
-	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp \
-	  $(VERILATOR_ROOT_DIR)/include/verilated_cov.cpp $(COVERAGE_LIB) -lpthread
-
+# make test leaves the build and the data of every run. The list runs again
+# unless each run on the current build passed and its data is unchanged, and
 # known failures run but are left out of the merge
-coverage: $(COVERAGE_BIN)
-	rm -rf $(COVERAGE_DATA) $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/logs
-	python3 dv/tb/regress.py --binary $(COVERAGE_BIN) --no-build --no-units --jobs $(COVERAGE_JOBS)
+coverage:
+	$(MAKE) --no-print-directory -j $(COVERAGE_JOBS) coverage-harness HARNESS_JOBS=$(COVERAGE_JOBS)
+	rm -rf $(COVERAGE_DIR)/annotated $(COVERAGE_DIR)/runs.txt $(COVERAGE_MERGED) $(COVERAGE_INFO) \
+	  $(COVERAGE_DIR)/summary.txt $(COVERAGE_DIR)/report.txt
+	python3 dv/tb/regress.py --binary $(COVERAGE_BIN) --check-data || \
+	  python3 dv/tb/regress.py --binary $(COVERAGE_BIN) --no-build --no-units --coverage --jobs $(COVERAGE_JOBS)
 	python3 dv/cover/coverage_report.py runs $(COVERAGE_DATA) dv/tests/cases/regression.txt \
 	  dv/tests/known_failing.txt > $(COVERAGE_DIR)/runs.txt
 	verilator_coverage --write $(COVERAGE_MERGED) $$(cat $(COVERAGE_DIR)/runs.txt)
@@ -51,6 +35,12 @@ rtl/eul_cal_tbl.sv | default: acc_state_q <= AccIdle; | * | * | the four states 
 rtl/eul_gdl.sv | for (int k = 1; k < SumHold; k++) begin | * | * | SumHold is 1 with the package timing, so the loop body is empty
 rtl/eul_gdl_eng.sv | if (i < NumEgSorted) begin | else | * | NumObjSlots equals NumEgSorted, so the bound always holds
 rtl/eul_gdl_eng.sv | if (i < NumJetSorted) begin | else | * | NumObjSlots equals NumJetSorted, so the bound always holds
+rtl/eul_gdl_pair.sv | function automatic int list_slot(int list, bit latest); | * | * | constant function, run during elaboration for the schedule checks and never at run time
+rtl/eul_gdl_pair.sv | found = latest ? -1 : int'(PairSlots); | * | * | constant function, run during elaboration for the schedule checks and never at run time
+rtl/eul_gdl_pair.sv | for (int k = 0; k < int'(PairSlots); k++) begin | * | * | constant function, run during elaboration for the schedule checks and never at run time
+rtl/eul_gdl_pair.sv | for (int l = 0; l < int'(PairLanes); l++) begin | * | * | constant function, run during elaboration for the schedule checks and never at run time
+rtl/eul_gdl_pair.sv | if (p >= 0 && (pair_obj( | * | * | constant function, run during elaboration for the schedule checks and never at run time
+rtl/eul_gdl_pair.sv | found = latest ? ((k > found) ? k : found) : ((k < found) ? k : found); | * | * | constant function, run during elaboration for the schedule checks and never at run time
 rtl/eul_daq.sv | err_lo_q <= (err_cnt_q != '0) ? err_head.err[NumCalLanes-1:0] : '0; | cond_else | * | a vector always finds its lane-error entry queued, as assertion VectorHasLaneErrors checks
 rtl/eul_ram_1r1w.sv | if (we_i) begin | else | u_lane.u_buf | the lane buffer ties we_i high
 rtl/eul_ram_1r1w.sv | if (re_i) begin | else | u_lane.u_buf | the lane buffer ties re_i high

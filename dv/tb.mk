@@ -12,38 +12,90 @@ HARNESS_CFLAGS  := -std=c++17 -O2 -I$(CURDIR)/dv/model -I$(CURDIR)/include -I$(C
 HARNESS_JOBS    ?= 4
 REGRESS_JOBS    ?= 2
 
-.PHONY: test harness harness-self tb-selfrun tb-corrupt
+# make test runs the list on the build with coverage, and make coverage reads its data
+COVERAGE_DIR    := build/coverage
+COVERAGE_BIN    := $(COVERAGE_DIR)/Vtb
+COVERAGE_BINDS  := $(shell sed -n 's,^\(dv/cover/[^ ]*\.sv\)$$,\1,p' dv/cover/eul_cover.f 2>/dev/null)
+
+VERILATOR_ROOT_DIR = $(shell verilator --getenv VERILATOR_ROOT)
+HARNESS_CCACHE  := $(shell command -v ccache 2>/dev/null)
+HARNESS_CXX     := $(if $(HARNESS_CCACHE),ccache g++,g++)
+HARNESS_VLT_INC  = -I$(VERILATOR_ROOT_DIR)/include -I$(VERILATOR_ROOT_DIR)/include/vltstd
+
+# testbench and model objects shared by every build, apart from the two
+# sources that see the design's build options
+HARNESS_OBJ_DIR := $(HARNESS_DIR)/tb
+HARNESS_OBJ     := $(addprefix $(HARNESS_OBJ_DIR)/,$(notdir $(patsubst %.cpp,%.o, \
+  $(filter-out dv/tb/tb_main.cpp,$(HARNESS_TB_SRC)) $(HARNESS_MODEL_SRC))))
+HARNESS_LIB     := $(HARNESS_DIR)/obj/libVdut.a
+COVERAGE_LIB    := $(COVERAGE_DIR)/obj/libVdut.a
+
+HARNESS_VERILATE := verilator --cc --build -j $(HARNESS_JOBS) --no-timing --assert \
+  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style --top-module eul_top --prefix Vdut
+
+.PHONY: test harness coverage-harness harness-self tb-selfrun tb-corrupt
 
 harness: $(HARNESS_BIN)
 
-# the Verilated design is a library of its own, so a harness change relinks only
-HARNESS_LIB := $(HARNESS_DIR)/obj/Vdut__ALL.a
-VERILATOR_ROOT_DIR = $(shell verilator --getenv VERILATOR_ROOT)
+coverage-harness: $(COVERAGE_BIN)
 
-$(HARNESS_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/tb.mk
-	@mkdir -p $(HARNESS_DIR)
-	verilator --cc --build -j $(HARNESS_JOBS) --no-timing --assert \
-	  --x-assign unique --x-initial unique -Wno-fatal -Wno-lint -Wno-style \
-	  --top-module eul_top --prefix Vdut -Mdir $(HARNESS_DIR)/obj -f rtl/eul.f
-
-$(HARNESS_BIN): $(HARNESS_LIB) $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC)
-	g++ $(HARNESS_CFLAGS) -I$(HARNESS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
-	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_MODEL_SRC) \
-	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp \
-	  $(HARNESS_LIB) -lpthread
-
-# the same harness around a second model instance, for work on the harness alone
 harness-self: $(HARNESS_SELF)
 
-$(HARNESS_SELF): $(HARNESS_TB_SRC) dv/tb/dut_model.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC) dv/tb.mk
+# the design's objects are built with precompiled headers, which ccache
+# accepts only with this sloppiness
+$(HARNESS_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/tb.mk
 	@mkdir -p $(HARNESS_DIR)
-	g++ $(HARNESS_CFLAGS) -o $@ $(HARNESS_TB_SRC) dv/tb/dut_model.cpp $(HARNESS_MODEL_SRC)
+	OBJCACHE=$(HARNESS_CCACHE) CCACHE_SLOPPINESS=pch_defines,time_macros \
+	  $(HARNESS_VERILATE) -Mdir $(HARNESS_DIR)/obj -f rtl/eul.f
+
+# the cover points are bound into the units from dv/cover, in this build only
+$(COVERAGE_LIB): rtl/eul.f $(HARNESS_RTL) $(wildcard rtl/*.svh) dv/cover/eul_cover.f $(COVERAGE_BINDS) dv/tb.mk
+	@mkdir -p $(COVERAGE_DIR)
+	OBJCACHE=$(HARNESS_CCACHE) CCACHE_SLOPPINESS=pch_defines,time_macros \
+	  $(HARNESS_VERILATE) --coverage-line --coverage-user -Mdir $(COVERAGE_DIR)/obj -f rtl/eul.f -f dv/cover/eul_cover.f
+
+$(HARNESS_OBJ_DIR)/%.o: dv/tb/%.cpp dv/tb.mk
+	@mkdir -p $(@D)
+	$(HARNESS_CXX) $(HARNESS_CFLAGS) -MMD -MP -c $< -o $@
+
+$(HARNESS_OBJ_DIR)/%.o: dv/model/%.cpp dv/tb.mk
+	@mkdir -p $(@D)
+	$(HARNESS_CXX) $(HARNESS_CFLAGS) -MMD -MP -c $< -o $@
+
+$(HARNESS_DIR)/dut_rtl.o: dv/tb/dut_rtl.cpp $(HARNESS_LIB) dv/tb.mk
+	$(HARNESS_CXX) $(HARNESS_CFLAGS) -I$(HARNESS_DIR)/obj $(HARNESS_VLT_INC) -MMD -MP -c $< -o $@
+
+$(COVERAGE_DIR)/tb_main.o: dv/tb/tb_main.cpp dv/tb.mk
+	@mkdir -p $(@D)
+	$(HARNESS_CXX) $(HARNESS_CFLAGS) -DVM_COVERAGE=1 $(HARNESS_VLT_INC) -MMD -MP -c $< -o $@
+
+$(COVERAGE_DIR)/dut_rtl.o: dv/tb/dut_rtl.cpp $(COVERAGE_LIB) dv/tb.mk
+	$(HARNESS_CXX) $(HARNESS_CFLAGS) -DVM_COVERAGE=1 -I$(COVERAGE_DIR)/obj $(HARNESS_VLT_INC) -MMD -MP -c $< -o $@
+
+-include $(HARNESS_OBJ:.o=.d) $(HARNESS_OBJ_DIR)/tb_main.d $(HARNESS_OBJ_DIR)/dut_model.d \
+  $(HARNESS_DIR)/dut_rtl.d $(COVERAGE_DIR)/tb_main.d $(COVERAGE_DIR)/dut_rtl.d
+
+# the design comes first, so that its long build starts ahead of the testbench
+# objects, and libverilated.a comes from the same Verilator run as libVdut.a
+$(HARNESS_BIN): $(HARNESS_LIB) $(HARNESS_OBJ) $(HARNESS_OBJ_DIR)/tb_main.o $(HARNESS_DIR)/dut_rtl.o
+	g++ -o $@ $(HARNESS_OBJ) $(HARNESS_OBJ_DIR)/tb_main.o $(HARNESS_DIR)/dut_rtl.o \
+	  $(HARNESS_LIB) $(HARNESS_DIR)/obj/libverilated.a -pthread
+
+$(COVERAGE_BIN): $(COVERAGE_LIB) $(HARNESS_OBJ) $(COVERAGE_DIR)/tb_main.o $(COVERAGE_DIR)/dut_rtl.o
+	g++ -o $@ $(HARNESS_OBJ) $(COVERAGE_DIR)/tb_main.o $(COVERAGE_DIR)/dut_rtl.o \
+	  $(COVERAGE_LIB) $(COVERAGE_DIR)/obj/libverilated.a -pthread
+
+# the same harness around a second model instance, for work on the harness alone
+$(HARNESS_SELF): $(HARNESS_OBJ) $(HARNESS_OBJ_DIR)/tb_main.o $(HARNESS_OBJ_DIR)/dut_model.o
+	g++ -o $@ $^
 
 tb-selfrun: $(HARNESS_SELF)
 	python3 dv/tb/regress.py --binary $(HARNESS_SELF) --no-build --no-units --jobs $(REGRESS_JOBS)
 
+# the list runs once, on the build with coverage, and leaves its data for make coverage
 test:
-	python3 dv/tb/regress.py --binary $(HARNESS_BIN) --jobs $(REGRESS_JOBS)
+	python3 dv/tb/regress.py --binary $(COVERAGE_BIN) --build coverage-harness --build-jobs $(HARNESS_JOBS) \
+	  --coverage --jobs $(REGRESS_JOBS)
 
 # every deliberately corrupted observation must make the smoke test fail
 HARNESS_CORRUPT := algo accept xnum latency beat tlast prdata payload

@@ -1,6 +1,6 @@
 # Top-level testbench
 
-The top-level testbench is a C++ harness around one Verilator build of
+The top-level testbench is a C++ harness around a Verilator build of
 `eul_top`, clocked from C++ without `--timing`. The build uses `--assert`,
 `--x-assign unique` and `--x-initial unique`, and every run adds
 `+verilator+rand+reset+2` and a Verilator seed taken from `+seed`, so each
@@ -12,14 +12,38 @@ that the edge finishes, and then clocks the design. Outputs read after edge
 `t` are taken as sampled at edge `t + 1`, which is the convention of the
 interface specification for registered outputs.
 
+## Builds
+
+The design is built in two ways, with the same options apart from coverage.
+
+| Build | Binary | Use |
+| --- | --- | --- |
+| with line, branch and cover-point coverage (`make coverage-harness`) | `build/coverage/Vtb` | `make test` and `make coverage` |
+| without coverage (`make harness`) | `build/harness/Vtb` | runs by hand, `make tb-corrupt`, outside CI |
+
+The build with coverage adds `--coverage-line --coverage-user` and the cover
+points bound from `dv/cover/eul_cover.f` (Coverage, Cover points). At the end
+of each run it writes the design's counters to
+`build/coverage/dat/NAME.N.dat`.
+
+Verilator compiles the design into `libVdut.a` and its runtime into
+`libverilated.a`. The testbench and model sources are compiled to objects
+of their own in `build/harness/tb`, which both builds share, and only
+`tb_main.cpp` and `dut_rtl.cpp` are compiled once per build, because they
+see the build's coverage setting. The objects are compiled in parallel
+under make, through `ccache` when it is on the path. `HARNESS_JOBS` sets
+the parallel jobs of the build (4 unless given) and `REGRESS_JOBS` the
+parallel runs of `make test` (2 unless given).
+
 ## Running
 
 | Command | Action |
 | --- | --- |
+| `make test` | builds `build/coverage/Vtb`, runs every test and seed of `dv/tests/cases/regression.txt` on it once, keeping each run's coverage data, then every unit target `test-<x>` |
+| `make coverage` | merges and reports the data left by `make test`, or runs the list again first when that data is not complete for the current build |
 | `make harness` | builds `build/harness/Vtb` |
 | `build/harness/Vtb +test=NAME +seed=N` | runs one test; `+verbose` prints markers and resyncs |
 | `build/harness/Vtb +list` | lists the tests |
-| `make test` | runs `dv/tests/cases/regression.txt` and every unit target `test-<x>` |
 | `make tb-selfrun` | runs the regression list with a second model instance in place of the design |
 | `make tb-corrupt` | runs `smoke` once per kind of deliberately corrupted observation, each of which must fail |
 
@@ -29,7 +53,20 @@ is printed as `MISMATCH test=... seed=... cycle=... crossing=... field=...
 expected=... got=...`, where the crossing is counted from the last reset.
 `make test` prints one line per test and seed, the known failures from
 `dv/tests/known_failing.txt`, and the closing line `N passed, N failed`. A
-build failure, a crash, a time-out or a missing binary counts as a failure.
+build failure, a crash, a time-out, a missing binary or a run of the build
+with coverage that leaves no data file counts as a failure.
+
+`make test` clears `build/coverage/dat` before the runs and afterwards
+writes `build/coverage/regress.json`, which holds the SHA-256 digest of the
+binary and, for each test and seed, its result and the digest of its data
+file. `make coverage` merges the data only if that record names the current
+binary and every test and seed of the current list, every run passed or is
+a known failure, and every data file is present with its recorded digest
+and no other is. Otherwise it prints the reasons and runs the whole list
+again on the current build, which also makes `make coverage` work alone on
+a clean tree. A run of one test by hand writes its data file again, which
+leaves the digest unchanged unless the run differs from the one in the
+list (with `+tb_corrupt`, for example).
 
 `+tb_corrupt=KIND` alters one observation after the first accept (an
 algorithm bit, the accept, the crossing number, a missing L1A, a record bit,
