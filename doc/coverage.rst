@@ -1,12 +1,12 @@
 Coverage
 ========
 
-Line, branch and cover-point coverage is measured on a second Verilator
-build of ``eul_top``, made with the options of the top-level testbench plus
-``--coverage-line`` and ``--coverage-user``. Toggle, expression and FSM
-coverage are not built. The cover points are written in bind modules under
-``dv/cover``, which are bound into the units in this build only, so the RTL
-and the plain testbench build are unchanged. The testbench and the
+Line, branch and cover-point coverage is measured on the Verilator build of
+``eul_top`` that ``make test`` runs the regression on (``build/coverage/Vtb``),
+made with the options of the plain testbench build plus ``--coverage-line``
+and ``--coverage-user``. Toggle, expression and FSM coverage are not built.
+The cover points are written in bind modules under ``dv/cover``, which are
+bound into the units in this build only, so the RTL is unchanged. The testbench and the
 reference model are linked unchanged, and every test and seed of
 ``dv/tests/cases/regression.txt`` runs once from random initial state with
 assertions on. At the end of each run the testbench writes the design's
@@ -29,13 +29,18 @@ Running
 
    * - Command
      - Action
+   * - ``make test``
+     - builds ``build/coverage/Vtb``, runs the regression list with it once
+       and records the binary and every data file in
+       ``build/coverage/regress.json``
    * - ``make coverage``
-     - builds ``build/coverage/Vtb``, runs the regression list with it, merges
-       the data, prints the tables and fails unless every check passes
+     - merges the data of that run, prints the tables and fails unless every
+       check passes; when the record does not match the current build and
+       every run of the list, it runs the whole list again first
    * - ``make coverage-harness``
      - builds the instrumented testbench only
    * - ``COVERAGE_JOBS=N``
-     - parallel jobs of the build and of the runs, 4 unless given
+     - parallel jobs of the build and of any run of the list, 4 unless given
 
 ``make coverage`` fails in any of these cases:
 
@@ -65,6 +70,9 @@ only by a failing run counts as not hit. The list is empty at present.
 
    * - File
      - Contents
+   * - ``build/coverage/regress.json``
+     - the binary's SHA-256 and every run's result and data file SHA-256,
+       written by ``make test``
    * - ``build/coverage/dat/<test>.<seed>.dat``
      - counters of one run
    * - ``build/coverage/runs.txt``
@@ -541,6 +549,12 @@ counted and hit since those functions were given a single ``return``.
 
 Run time
 --------
+
+The figures below were measured while ``make coverage`` still built its own
+harness and ran the list a second time after ``make test``. Since the two
+targets share one run, ``make coverage`` takes seconds after ``make test``,
+and the time of the build and the runs is counted in ``make test`` (see the
+README for the CI figure).
 
 On the final design, with pair conditions and rate counters,
 ``make coverage COVERAGE_JOBS=8`` took 9 min 20 s of wall time, beside a
