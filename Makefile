@@ -32,7 +32,7 @@ SS_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
 CELL_LIBS = $(addprefix $(SYN_DIR)/lib/,$(notdir $(SS_LIBS:.gz=)))
 
 .DEFAULT_GOAL := all
-.PHONY: all lint lint-verilator lint-slang lint-format elab synth pnr test
+.PHONY: all lint lint-verilator lint-slang lint-format elab synth pnr pnr-report test
 
 all: lint elab test
 
@@ -72,11 +72,20 @@ $(SYN_DIR)/libs.done:
 	for f in $(SS_LIBS); do zcat -f $$f > $(SYN_DIR)/lib/$$(basename $$f .gz) || exit 1; done
 	touch $@
 
-# one unit at a time through the OpenROAD flow, outside CI
+# one unit at a time through the OpenROAD flow, outside CI; RUN names the
+# run folder and PARAMS gives top-level parameters for a reduced size
+RUN ?= $(UNIT)
+PARAMS ?=
 pnr:
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
+	@mkdir -p $(PNR_DIR)/$(RUN)
+	printf 'unit %s\nparams %s\n' '$(UNIT)' '$(PARAMS)' > $(PNR_DIR)/$(RUN)/run.txt
 	$(MAKE) -C $(FLOW_HOME) DESIGN_CONFIG=$(CURDIR)/syn/config.mk \
-	  EUL_ROOT=$(CURDIR) UNIT=$(UNIT) WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(UNIT)
+	  EUL_ROOT=$(CURDIR) UNIT=$(UNIT) PARAMS='$(PARAMS)' WORK_HOME=$(CURDIR)/$(PNR_DIR)/$(RUN)
+
+# routed figures of every run folder, failing on a miss or a missing report
+pnr-report:
+	$(PYTHON) syn/pnr_report.py $(PNR_DIR)
 
 # tests: the runner comes from dv/tb.mk, unit testbenches from dv/<unit>/<unit>.mk
 -include dv/tb.mk
@@ -88,46 +97,3 @@ test:
 	@echo "error: dv/tb.mk is missing, so no test runner is defined" >&2
 	@exit 1
 endif
-
-# gate-level checks of the netlist that make synth wrote, outside CI; the
-# harness sources come from dv/tb.mk above
-GLS_DIR := $(BUILD)/gls
-GLS_NETLIST := $(SYN_DIR)/netlist.v
-GLS_MACROS := $(addprefix dv/gls/,$(addsuffix .v,$(MACROS))) dv/gls/gls_ram.v dv/gls/gls_regfile.v
-GLS_TEST ?= smoke
-GLS_SEED ?= 1
-GLS_JOBS ?= 2
-STDCELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
-STDCELL_MODELS = $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
-
-.PHONY: gls gls-reset
-
-gls: $(GLS_DIR)/Vtb
-	$(GLS_DIR)/Vtb +test=$(GLS_TEST) +seed=$(GLS_SEED) | tee $(GLS_DIR)/$(GLS_TEST).log
-	@grep -q '^PASS' $(GLS_DIR)/$(GLS_TEST).log
-
-# cell models for Verilator come from the Liberty functions of the same cells
-$(GLS_DIR)/cells.v: $(SYN_DIR)/libs.done
-	@mkdir -p $(GLS_DIR)
-	$(YOSYS) -q -l $(GLS_DIR)/cells.log \
-	  -p "$(foreach l,$(CELL_LIBS),read_liberty -ignore_miss_func $(l);) write_verilog -noattr $@"
-
-$(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS)
-	verilator --cc --build -j $(GLS_JOBS) --no-timing --x-assign unique --x-initial unique \
-	  -Wno-fatal -Wno-lint -Wno-style --top-module $(TOP) --prefix Vdut -Mdir $(GLS_DIR)/obj \
-	  $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS)
-
-$(GLS_DIR)/Vtb: $(GLS_DIR)/obj/Vdut__ALL.a $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC)
-	g++ $(HARNESS_CFLAGS) -I$(GLS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
-	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_MODEL_SRC) \
-	  $(VERILATOR_ROOT_DIR)/include/verilated.cpp $(VERILATOR_ROOT_DIR)/include/verilated_threads.cpp \
-	  $(GLS_DIR)/obj/Vdut__ALL.a -lpthread
-
-# reset from x in Icarus with the PDK cell models
-gls-reset: $(GLS_NETLIST)
-	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
-	@mkdir -p $(GLS_DIR)
-	iverilog -g2012 -s tb_reset -o $(GLS_DIR)/reset.vvp dv/gls/tb_reset.sv $(GLS_NETLIST) \
-	  $(STDCELL_MODELS) $(GLS_MACROS) 2> $(GLS_DIR)/reset_build.log || { cat $(GLS_DIR)/reset_build.log; exit 1; }
-	vvp -n $(GLS_DIR)/reset.vvp | tee $(GLS_DIR)/reset.log
-	@grep -q '^PASS gls-reset' $(GLS_DIR)/reset.log

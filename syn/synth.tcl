@@ -6,7 +6,13 @@ foreach lib $::env(MACRO_LIBS) {
   yosys read_liberty -lib $lib
 }
 
-yosys read_slang --keep-hierarchy -DSYNTHESIS -DEUL_ASAP7 -f $::env(FILELIST) --top $top
+# parameter overrides of the top, for a unit synthesized on its own
+set params {}
+if {[info exists ::env(SYN_PARAMS)]} {
+  set params $::env(SYN_PARAMS)
+}
+
+yosys read_slang --keep-hierarchy -DSYNTHESIS -DEUL_ASAP7 -f $::env(FILELIST) --top $top {*}$params
 yosys hierarchy -check -top $top
 yosys synth -top $top -noabc
 yosys tee -q -o $out/stat.json stat -json -hierarchy -top $top
