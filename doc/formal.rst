@@ -313,8 +313,9 @@ proof, ``PASS`` or ``FAIL`` with its mode and run time, then a count. A
 proof that fails, is undecided, ends in a solver error or cannot start
 because a tool is missing is a ``FAIL``, and the target then fails. The
 logs and counterexample traces are left in ``build/formal/<proof>``. Each
-proof is a target of its own (``make formal-daq_flow``), so ``make -j2
-formal`` runs two at a time.
+proof is a target of its own (``make formal-daq_flow``), and ``make formal``
+runs ``FORMAL_JOBS`` of them at a time (2 unless given, the number of cores
+in CI), the longest first.
 
 The results below were measured by ``make -j2 formal`` on a shared
 eight-core machine with a load average of 17 to 18. The whole run took
