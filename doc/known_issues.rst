@@ -29,14 +29,25 @@ Targets not yet met or not yet measured
   leave out the tables, the algorithm units, 15 engines and the wiring
   between them. The e/gamma sorter has not been through the flow, because
   even its six-output shape (45,615 cells) did not fit the time available.
-* Hold is not closed. ``make pnr UNIT=eul_daq`` routes with hold at -15.6 ps
-  at the fast corner on flop-to-macro write data, and a hold margin of 30 ps
-  ran out of hold buffers. After clock tree synthesis ``eul_trk`` keeps
-  eight register-file write-data endpoints at -5 to -7 ps at the slow
-  corner, and the reduced ``eul_lnk`` and ``eul_cal`` keep input-to-register
-  paths at up to -10.8 ps and -13.0 ps there. ``eul_sum``, ``eul_jet``,
-  ``eul_egc`` and the ``eul_gdl`` pair unit miss by 0.4 ps or less. No unit
-  other than ``eul_daq`` has been routed.
+* Only ``eul_tcs`` and ``eul_daq`` are routed clean at both corners
+  (``make pnr-report``, ``doc/timing.rst``). The other units have not been
+  run with the current hold settings, and their hold figures are from clock
+  tree synthesis with the earlier ones. Routing a unit of 15,000 instances
+  took over an hour and a half on the shared machine, so the rest did not
+  fit the time available.
+* Hold repair needs many buffers. The 50 ps clock uncertainty of
+  ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
+  50 ps hold time, so about 2,000 endpoints of a unit need 20 to 70 ps of
+  added delay at the fast corner. The platform's list of excluded cells
+  also excluded the hold buffers ``HB1xp67`` to ``HB4xp67``, which made the
+  repair run out of buffers (RSZ-0060) in the earlier runs.
+  ``syn/config.mk`` now allows them and repairs with a 15 ps margin, and
+  hold buffers make up about 13% of the instances of the two routed units.
+* The e/gamma sorter, ``eul_muo``, ``eul_sum`` and ``eul_gdl`` whole have no
+  chosen reduced size for layout yet, and ``eul_gdl`` has no parameter for
+  the number of engines built.
+* ``make pnr-report`` counts a net as unrouted only when it has no wire at
+  all, so a partly routed, broken net is left to the router's own DRC count.
 * The stages once argued from adder delays are measured at the slow corner
   after clock tree synthesis. The four-tower add has +995 ps of setup slack
   in ``eul_sum`` (+1,073 ps in ``eul_jet``), the MET squared and MHT squared
@@ -68,37 +79,36 @@ Targets not yet met or not yet measured
 * The rate counters of ``eul_tcs`` use 8 of the 32 rows of their twelve
   register-file tiles, because every row is read and written once per
   crossing. Their update goes from the read data of the register file
-  through a 32-bit incrementer into its write port in one cycle. The path
-  has not been through the flow since the counters were added.
-* ``make synth`` keeps ``DFFHQx4`` out of the flop mapping, which took the
-  cell area of the block from 136,146 µm² to 131,862 µm². The OpenROAD flow
-  configuration (``syn/config.mk``) does not keep it out yet, so units run
-  through ``make pnr`` still use the larger flop.
-* ``.ci/run`` took 7,396 s (2 h 3 min) on two cores of the development
-  machine (``taskset -c 0,1``), against an aim of half an hour on two
-  cores. ``make mutants`` took 5,052 s of it. Every top-level mutant
-  verilates all 14 hierarchical blocks again (about 100 s on one core)
-  before the compiler cache serves the unchanged objects, the three
-  mutants in ``eul_lnk_lane.sv`` took 563 to 942 s each, and the cold base
-  build of the harness took 818 s. Two changes were tried: the base
-  builds now use every core, and reusing the base build's object directory
-  for a mutant was dropped, because Verilator's makefile for hierarchical
-  blocks makes every block depend on every source file and verilated them
-  all again. The targets before ``make mutants`` took 2,344 s here and
-  1,206 s on the CI machine in its last run. On all eight cores of the
-  development machine ``.ci/run`` took 3,403 s, 2,185 s of it in
-  ``make mutants``.
-* The gate-level checks have not been run to the end, because a netlist of
-  about a million cells needs more memory than the build machine had free.
-  Both were tried on the netlist of the RTL before the last ``eul_muo`` and
-  ``eul_trk`` changes (995,783 cells). ``make gls-reset`` (reset from x in
-  Icarus with the ASAP7 RVT cell models) was stopped with the Icarus
-  compiler at 6 GB and still growing. Compiled alone, ``eul_trk`` (29,927
-  cells) took 0.3 GB on top of the 1.9 GB needed to read the netlist, so the
-  whole block needs about 13 GB. ``make gls`` (the ``smoke`` test of the
-  top-level harness on the mapped netlist, with cell models made from the
-  Liberty functions) was stopped with Verilator at 6.6 GB before it had
-  written any C++. Neither check has a result.
+  through a 32-bit incrementer into its write port in one cycle. The routed
+  ``eul_tcs`` meets setup with +838 ps at WC with this path in it.
+* ``.ci/run`` took 3,439 s (57 min 19 s) on a clean clone, on two cores of
+  the development machine (``taskset -c 0,1``) with an empty HOME, while
+  layout and gate-level runs used its other six cores. That meets the limit
+  of one hour but not the aim of half an hour. ``make mutants`` took 1,837 s
+  of it, most of that in the proofs of ``m09`` and ``m33`` (899 s and 574 s,
+  nearly all in the base case of the fourth step of ``muo_equiv``; depth 3
+  did not close the induction, and abc pdr and Yices were slower) and the
+  cold base build of the mutant harness (572 s). ``make test`` builds the
+  harness with coverage from cold (665 s), because the compiler cache of CI
+  starts empty.
+* The gate-level checks of the whole block (``make gls`` and
+  ``make gls-reset`` on the netlist of ``make synth``, about a million
+  cells) have not been run, because they need more memory than the build
+  machine had free beside the layout runs. Each unit was checked on its
+  own netlist instead (``GLS_UNIT=<unit>``), synthesized by the same
+  scripts, with the rest of ``eul_top`` in RTL.
+* The ``smoke`` test has not been run with the netlist of ``eul_gdl``
+  (312,270 cells), whose Verilator build had not ended after 30 minutes.
+  The other 13 units and sorter shapes pass it, each with its own netlist in
+  place of its RTL.
+* The reset check drives a generic stimulus, so some control outputs stay
+  at 0 throughout its 60 cycles and are shown known only at 0: the L1A and
+  decision valid of ``eul_tcs``, the table acknowledges and copy-done of
+  ``eul_cal`` and ``eul_gdl``, the strobes of ``eul_csr``, the sums valid of
+  ``eul_sum`` and the link ready of ``eul_lnk``. Neither check covers the
+  reset synchronizer of ``eul_top``, the paths between units, or the valid
+  bits of candidates and list entries inside arrays. The ``smoke`` runs use
+  two-state cell models without delays.
 
 Design notes that a user should know
 ------------------------------------
@@ -119,11 +129,20 @@ Verification gaps
   ring are occupied, hadronic fraction 16/64, isolation 32/64, counted
   occupancy 9 to 13%). Lighter pile-up settings gave 75 to 85% on the model,
   so the figure depends on the menu.
-* The lane error counter saturating at 65535 is proved (``lnk_lane_counter``
-  in ``doc/formal.rst``) but not reached in simulation. A lane takes at most
-  one frame error per crossing, so it would need 65,535 crossings (about
-  655,000 cycles) in one run. The rate counters wrapping modulo 2^32 is not
-  reached either.
+* The lane error counter saturating at 65535 and the rate counters wrapping
+  modulo 2^32 are proved (``lnk_lane_counter`` and ``rate_wrap`` in
+  ``doc/formal.rst``) but not reached in simulation, where they would need
+  655,000 cycles and 2^32 crossings. ``make test-lnk`` does not reach the
+  crossing-number wrap from 4095 to 0 either.
+* ``make test-lnk`` compares ``lane_status_o`` only once the expected value
+  has held for four cycles, because the specification gives the lane status
+  at the registers and not the unit's own delay. Its reference treats a
+  ``LANE_ERR`` clear that falls due in the cycle of a frame error on the same
+  lane as lost, by the rule that the error wins. That reading was settled
+  after the first run disagreed with the RTL, so that one case is not an
+  independent check. It leaves the frames of a resync's own crossing
+  without faults, because the specification does not say whether a frame
+  that ends at the lock drop is checked.
 * A stream transfer in the first cycle after reset is not exercised, because
   no record can exist then.
 * The specification gives no cycle for the end of the table and rate counter
@@ -153,14 +172,29 @@ Verification gaps
 Sign-off runs
 -------------
 
-* The order and content of derandomizer records (``daq_order``) are proved
-  only up to 48 cycles from reset, which reaches neither backpressure over
-  six held records nor slot or record pointer wrap-around. A depth of 72 did
-  not finish in ten minutes. The lane lock proof holds the payload at 0 and
-  leaves out link alignment and bad-phase marks. The swap proof runs with the
-  trigger rules off and leaves out the table copies and the equality of the
-  two banks after the copy. The ``eul_top`` assertions run in simulation
-  only (``doc/formal.rst``).
+* The order of derandomizer records (``daq_order``) is proved by
+  k-induction with four records of eight beats, busy at three and eight
+  slots, because induction does not close at the full size within the
+  time of a CI run. The chip's eight records, busy at six and five-word
+  body burst are checked in simulation only (``RecordInOrder``). The harness
+  numbers events without gaps, so a ``CNT_CLEAR`` that restarts event
+  numbers is not in the proof. ``RecordMovesOn`` allows 11 cycles of wait in
+  the chip, and the reduced proof also holds with 6, so that bound is
+  probably loose.
+* The table copies after a swap are proved on ``eul_cal_tbl`` and
+  ``eul_gdl_tbl`` alone (``swap_cal_copy``, ``swap_gdl_copy``), because no
+  proof joins ``eul_csr`` to the tables. That a copy ends within one
+  crossing is checked in simulation only (``SwapClearsInTime``), and the
+  proofs have no cover task, so the end of a copy is shown reachable only by
+  a cover run to depth 32 made by hand. ``swap_gdl_copy`` takes rows of 64
+  bits instead of the chip's widths, and every bit of a row takes the same
+  path. Their read checks against a model of one watched word have no
+  simulation assertion. ``csr_copy`` does not check shadow reads between a
+  swap's marker crossing and its end, because the specification leaves the
+  cycle of the register copy open. The swap proof (``csr_swap``) still runs
+  with the trigger rules off. The lane lock proof holds the payload at 0
+  and leaves out link alignment and bad-phase marks. The ``eul_top``
+  assertions run in simulation only (``doc/formal.rst``).
 * One mutant is waived as equivalent without a proof, because it rests on
   the timing between two units: ``m14`` (load condition of the algorithm
   result in ``eul_tcs``). A change of that timing can make it visible
@@ -169,17 +203,23 @@ Sign-off runs
   row-stream rules at the inputs of ``eul_muo``. Those rules are asserted in
   every top-level simulation but are not proved for ``eul_lnk`` and
   ``eul_jet``, which make the streams.
-* The top-level builds of ``make mutants`` verilate each unit as a
-  hierarchical block, while ``make test`` builds ``eul_top`` flat. The
-  unmutated hierarchical build must pass every named test before any mutant
-  is judged, but the two builds are not otherwise compared.
-* ``make coverage`` enforces the 90% figure on the totals of lines and
-  branches. A unit below it is flagged in the report but does not fail the
-  run. ``eul_gdl_pair`` (87.5% of lines, 74.3% of branches) and
-  ``eul_gdl_eng`` (82.5% of lines) are below it. The uncovered points of
-  ``eul_gdl_pair`` are in the constant functions that place the pairs on
-  lanes and slots, which run only during elaboration. Those of
-  ``eul_gdl_eng`` are the arms of ``pair_class`` that end in ``return``,
-  which Verilator counts as zero, as it did for ``eul_cal`` before its
-  functions were given one return each. Neither has been excluded or
-  restructured yet. Toggle, expression and FSM coverage are not measured.
+* Only seven units are hierarchical blocks in the ``make mutants`` build.
+  ``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet`` and ``eul_srt`` are
+  compiled with the top, because Verilator 5.052 never calls the library of
+  a hierarchical block that has parameters, so a mutant in one of them
+  verilates the top again. ``make test`` builds ``eul_top`` flat with
+  coverage, and the two builds are compared only through the base tests,
+  which the unmutated hierarchical build must pass before any mutant is
+  judged. The runner ignores the ``profile_data`` lines of a block wrapper
+  when it compares the block's interface with the base build's, because
+  they change with every change to the block and only scheduling over
+  several threads reads them.
+* ``make test`` runs the regression list only on the build with coverage
+  (``build/coverage/Vtb``). The build without coverage (``make harness``)
+  is not run in CI, and the two differ in ``--coverage-line
+  --coverage-user`` and the cover modules bound from ``dv/cover``.
+* ``make coverage`` measures lines, branches and cover points. Toggle,
+  expression and FSM coverage are not measured. ``eul_top`` is listed as not
+  measured, because its only line and branch points are assertion-only
+  code. The ``default`` arm of ``pair_class`` in ``eul_gdl_eng`` stays
+  uncovered and counted, because no input reaches it.

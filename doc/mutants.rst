@@ -327,17 +327,17 @@ regression list. Each passes on the unmutated design and fails on its
 mutant. ``m14`` rests on the timing between ``eul_gdl`` and ``eul_tcs``,
 which a proof on one unit cannot see, so it is waived and not proved.
 
-The last run of ``make mutants`` was on a copy of the working tree with a
-cold compiler cache, on two cores (``taskset -c 0,1 make mutants
-MUTANT_JOBS=2``) of the development machine, while other work kept it at a
-load of 20 to 30 on its eight cores. It ended with 25 killed, 3 equivalent,
-0 survived, 1 waived and 1 line gone (``m24``, see the table), with 3 rows
-removed, in 2,873 s of wall time and 4,316 s of processor time. On two idle
-cores the run cannot take less than half its processor time, about
-2,160 s, and it has not been measured there. The times of the rows are wall times of the
-loaded run. The cold base build of the top-level harness took 1,227 s,
-each base build of a unit testbench 95 to 204 s and each base test 2 to
-28 s. The proofs were timed by their own tools.
+The last run of ``make mutants`` was part of ``.ci/run`` on a clean clone,
+on two cores of the development machine (``taskset -c 0,1``, so
+``MUTANT_JOBS=2``) with a cold compiler cache, while layout and gate-level
+runs used its other six cores. It ended with 26 killed, 3 equivalent, 0
+survived and 1 waived, with 3 rows removed, in 1,837 s of wall time. The
+cold base build of the top-level harness took 572 s, the proofs of
+``m16``, ``m09`` and ``m33`` 153 s, 899 s and 574 s, and every other row 7 to
+97 s. The times in the table below are wall times of an earlier run on a
+machine kept at a load of 20 to 30, in which the cold base build took
+1,227 s and each base build of a unit testbench 95 to 204 s. The proofs
+were timed by their own tools.
 
 .. list-table::
    :header-rows: 1
@@ -540,9 +540,8 @@ unit in the top) and a unit testbench mutant 41 to 151 s, where ``m10``,
      - control
      - ``invert``
      - ``daq/1``
-     - line gone in the last run, which read the line number from before a
-       change of ``eul_daq.sv`` (old text on two lines); killed before
-     -
+     - killed (time from the CI run, the row did not run in the earlier one)
+     - 54
    * - ``m25``
      - ``eul_muo``
      - control

@@ -65,6 +65,58 @@ Two settings of ``syn/config.mk`` concern hold:
   the configuration names those families one by one and leaves the hold
   buffers out of the list (see Hold repair).
 
+Routed results
+--------------
+
+``make pnr-report`` on the run folders of ``make pnr`` with the settings
+above. Instances are every instance of the final database except fill cells.
+Areas are in square micrometres and slacks in picoseconds.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Size
+     - Instances
+     - Standard cells
+     - Macros
+     - Setup at WC
+     - Hold at BC
+     - Hold at WC
+     - DRC
+     - Unrouted nets
+   * - ``eul_tcs``
+     - full, with the rate counters
+     - 16,838
+     - 1,869.8
+     - 2,349.3
+     - +838.1
+     - +6.9
+     - +70.0
+     - 0
+     - 0
+   * - ``eul_daq``
+     - full
+     - 15,208
+     - 1,779.6
+     - 3,112.2
+     - +1,092.2
+     - +3.1
+     - +82.6
+     - 0
+     - 0
+
+Both units are routed clean: every net routed, no router DRC violation, and
+setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
+and 11.9 ps (``eul_daq``) of the 15 ps hold margin at BC, so a margin of 15
+ps is about the least that holds. The flop-to-macro write data of ``eul_daq``,
+which missed hold by 15.6 ps in the earlier routed run, now meets it. The
+whole flow took 1 h 42 min (``eul_tcs``) and 1 h 54 min (``eul_daq``) of
+wall time on three cores of a machine shared with other builds, with a peak
+of 6.0 GB and 6.6 GB in detailed routing. Both runs were made on the RTL
+before ``eul_daq`` was given its size parameters, which leave its logic
+unchanged at the product's values.
+
 Results after global route
 --------------------------
 
@@ -682,8 +734,9 @@ is still open.
 Units not routed
 ----------------
 
-No unit has yet been taken through detailed route with the settings of this
-page. The earlier figures, where they exist, are given above.
+Every unit but ``eul_tcs`` and ``eul_daq`` still has to be taken through
+detailed route with the settings of this page. The earlier figures, where
+they exist, are given above.
 
 .. list-table::
    :header-rows: 1
@@ -691,9 +744,6 @@ page. The earlier figures, where they exist, are given above.
    * - Unit or run
      - Size to run
      - Earlier result
-   * - ``eul_tcs``, ``eul_daq``
-     - full
-     - after global route with these settings (above)
    * - ``eul_srt`` (muon shape)
      - full
      - after clock tree synthesis

@@ -68,36 +68,37 @@ The test command is `make lint elab test coverage formal mutants`, which
 | --- | --- |
 | `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL |
 | `make elab` | Yosys reads the design through slang and fails on latches, loops, undriven or multiply driven nets |
-| `make test` | the top-level regression (`dv/tests/cases/regression.txt`) and the unit testbenches, ending with `N passed, N failed` |
-| `make coverage` | line, branch and cover-point coverage of the top-level regression; fails below 90% of lines or branches after exclusions, or on a cover point not hit |
-| `make formal` | SymbiYosys proofs in `dv/formal`, one `PASS` or `FAIL` line each; fails on a failed or undecided proof or a missing tool |
+| `make test` | the top-level regression (`dv/tests/cases/regression.txt`) once, on the build with coverage and assertions, and the unit testbenches, ending with `N passed, N failed` |
+| `make coverage` | line, branch and cover-point coverage from the data of that run (the list runs again if the data does not match the build); fails below 90% of lines or branches after exclusions, in total or for any unit, or on a cover point not hit |
+| `make formal` | SymbiYosys proofs in `dv/formal`, side by side on `FORMAL_JOBS` cores, one `PASS` or `FAIL` line each; fails on a failed or undecided proof or a missing tool |
 | `make mutants` | the one-line RTL faults of `dv/mutants/table.tsv`, each on a copy of the RTL against its test; fails on a survivor that is not waived or a row that did not run |
 | `make synth` | ASAP7 synthesis with flip-flops, cell and macro area and the worst data path per unit (outside CI) |
-| `make gls`, `make gls-reset` | the `smoke` test on the synthesized netlist, and reset from X in Icarus (outside CI) |
-| `make pnr UNIT=<unit>` | OpenROAD flow on one unit (outside CI) |
+| `make gls`, `make gls-reset` | the `smoke` test on the synthesized netlist, and reset from X in Icarus (outside CI); with `GLS_UNIT=<unit>` one unit's own netlist in place of its RTL, and `make gls-units`, `make gls-reset-units` run every unit with one result line each |
+| `make pnr UNIT=<unit> RUN=<run> PARAMS="..."` | OpenROAD flow on one unit, whole or at a reduced size (outside CI) |
+| `make pnr-report` | routed figures of every run under `build/pnr`, one line each; fails on a miss or a missing report (outside CI) |
 
 The testbench is a C++ Verilator harness (`dv/tb`) linked with one C++
 reference model of the chip (`dv/model`), written from the interface
 specification. Every decision, record and register response is compared with
-the model on every crossing. `eul_srt`, `eul_egc`, `eul_gdl` and the rate
-counter pipeline of `eul_tcs` have testbenches of their own (`dv/srt`,
-`dv/egc`, `dv/gdl`, `dv/tcs`).
+the model on every crossing. `eul_lnk`, `eul_srt`, `eul_egc`, `eul_gdl` and
+the rate counter pipeline of `eul_tcs` have testbenches of their own
+(`dv/lnk`, `dv/srt`, `dv/egc`, `dv/gdl`, `dv/tcs`). The one of `eul_lnk` checks
+all 76 lanes against its own lane reference, written from the specification.
 
 ## Measured results
 
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins | at most 100, constant | `make test` |
-| regression | 122 top-level runs of 31 tests, the harness build and 5 unit testbenches: 128 passed, 0 failed | all pass | `make test` |
+| regression | 122 top-level runs of 31 tests on the build with coverage, the harness build and 6 unit testbenches: 129 passed, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
-| line and branch coverage, after exclusions | 98.7% of lines (743/753), 98.0% of branches (954/973) | 90% | `make coverage` |
+| line and branch coverage, after exclusions | 99.9% of lines (758/759), 100.0% of branches (949/949); every unit at 90% or above (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
 | cover points of the test plan | 31 of 31 hit, including a pair condition true | all hit | `make coverage` |
-| formal proofs | 8 of 8 pass: 7 by k-induction, `daq_order` bounded at 48 cycles | all pass | `make formal` |
-| mutants (deliberate test bugs on copies of the RTL) | of 30 active rows: 26 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 131 passed, 0 failed: 2 h 3 min on two cores of the development machine (84 min of it `make mutants`), 57 min on all eight (`doc/known_issues.rst`) | half an hour on two cores | `.ci/run` |
+| formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
+| mutants (deliberate test bugs on copies of the RTL) | of 30 active rows: 26 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 1,837 s on two cores (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
+| CI run | 132 passed, 0 failed in 57 min 19 s on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME), 31 min of it `make mutants` and the harness build 11 min | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 124,525 (pair conditions add 10,863 in `eul_gdl`, rate counters 206 in `eul_tcs`) | under 150,000 | `make synth` |
 | area | 174,913 µm² (153,048 µm² standard cells, 21,865 µm² in 214 RAM macros) | least area | `make synth` |
 | setup at 2.5 ns before placement, data pins only | met by every unit, least slack 828 ps (`eul_csr`, `paddr_i` to `prdata_o`); buffer trees not counted | 400 MHz | `make synth` |
-| setup at 2.5 ns after placement and clock tree | met by `eul_tcs`, `eul_trk`, `eul_csr`, `eul_sum`, `eul_srt` (muon shape) and `eul_daq` (routed), `eul_muo` after global placement; by `eul_lnk`, `eul_cal`, `eul_jet`, `eul_egc` and `eul_srt` (jet shape) at reduced sizes and by the `eul_gdl` pair unit and one engine (`doc/timing.rst`); e/gamma sorter not run | 400 MHz | `make pnr UNIT=<unit>` |
-| hold | not closed: `eul_daq` -15.6 ps routed; after clock tree `eul_cal` (reduced) -13.0 ps, `eul_lnk` (reduced) -10.8 ps, `eul_trk` -7.2 ps, others within 0.4 ps | 0 | `make pnr UNIT=<unit>` |
-| gate-level checks | not completed: the million-cell netlist needs more memory than was free (`doc/known_issues.rst`) | pass | `make gls`, `make gls-reset` |
+| setup and hold at 2.5 ns, routed | `eul_tcs` (with its rate counters) and `eul_daq` routed clean: setup +838 ps and +1,092 ps at WC, hold +6.9 ps and +3.1 ps at BC, +70 ps and +83 ps at WC, no DRC violation, no unrouted net; the other units not yet routed with the current hold settings, their earlier figures after clock tree synthesis in `doc/timing.rst` | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
+| gate-level checks, one unit's netlist at a time | `smoke` passes with the netlist of each of 13 of the 14 units and shapes in place of its RTL (every unit but `eul_gdl`, whose build had not ended; peak 1.0 to 5.2 GB, 5 to 25 min each on a loaded machine); reset from X leaves every valid, ready and strobe output known in all 14 (0.5 to 3.9 GB, under 5 min each); whole block not run (`doc/known_issues.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
