@@ -26,8 +26,9 @@ master, and an APB4 slave configures the block.
 | `doc/design_review.rst` | review findings with their failing cases and covering tests |
 | `doc/known_issues.rst` | known failures, unmet targets and features not yet built |
 | `doc/timing.rst` | placed timing of the units run through the OpenROAD flow |
+| `doc/gate_level.rst` | gate-level checks of each unit's netlist |
 | `doc/coverage.rst` | line, branch and cover-point coverage of the regression |
-| `doc/formal.rst` | SymbiYosys proofs of the derandomizer, trigger rules, lane buffer and lock, swap and counters |
+| `doc/formal.rst` | SymbiYosys proofs of the derandomizer, trigger rules, lane buffer and lock, swap, table copies and counters |
 | `doc/mutants.rst` | planted RTL faults: method, operators, table and results |
 | `include/eul_regs.h` | register map for software |
 
@@ -101,4 +102,4 @@ all 76 lanes against its own lane reference, written from the specification.
 | area | 174,913 µm² (153,048 µm² standard cells, 21,865 µm² in 214 RAM macros) | least area | `make synth` |
 | setup at 2.5 ns before placement, data pins only | met by every unit, least slack 828 ps (`eul_csr`, `paddr_i` to `prdata_o`); buffer trees not counted | 400 MHz | `make synth` |
 | setup and hold at 2.5 ns, routed | `eul_tcs` (with its rate counters) and `eul_daq` routed clean: setup +838 ps and +1,092 ps at WC, hold +6.9 ps and +3.1 ps at BC, +70 ps and +83 ps at WC, no DRC violation, no unrouted net; the other units not yet routed with the current hold settings, their earlier figures after clock tree synthesis in `doc/timing.rst` | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
-| gate-level checks, one unit's netlist at a time | `smoke` passes with the netlist of each of 13 of the 14 units and shapes in place of its RTL (every unit but `eul_gdl`, whose build had not ended; peak 1.0 to 5.2 GB, 5 to 25 min each on a loaded machine); reset from X leaves every valid, ready and strobe output known in all 14 (0.5 to 3.9 GB, under 5 min each); whole block not run (`doc/known_issues.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
+| gate-level checks, one unit's netlist at a time | `smoke` passes with the netlist of each of 13 of the 14 units and shapes in place of its RTL (every unit but `eul_gdl`, whose build had not ended; peak 1.0 to 5.2 GB, 5 to 25 min each on a loaded machine); reset from X leaves every valid, ready and strobe output known in all 14 (0.5 to 3.9 GB, under 5 min each); whole block not run (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
