@@ -29,12 +29,12 @@ Targets not yet met or not yet measured
   leave out the tables, the algorithm units, 15 engines and the wiring
   between them. The e/gamma sorter has not been through the flow, because
   even its six-output shape (45,615 cells) did not fit the time available.
-* Only ``eul_tcs`` and ``eul_daq`` are routed clean at both corners
-  (``make pnr-report``, ``doc/timing.rst``). The other units have not been
-  run with the current hold settings, and their hold figures are from clock
-  tree synthesis with the earlier ones. Routing a unit of 15,000 instances
-  took over an hour and a half on the shared machine, so the rest did not
-  fit the time available.
+* Only ``eul_tcs``, ``eul_daq`` and the muon-shaped ``eul_srt`` are routed
+  clean at both corners (``make pnr-report``, ``doc/timing.rst``). The other
+  units have not been run with the current hold settings, and their hold
+  figures are from clock tree synthesis with the earlier ones. Routing a
+  unit of 15,000 instances took 45 minutes to two hours on the shared
+  machine, so the rest did not fit the time available.
 * Hold repair needs many buffers. The 50 ps clock uncertainty of
   ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
   50 ps hold time, so about 2,000 endpoints of a unit need 20 to 70 ps of
@@ -42,7 +42,7 @@ Targets not yet met or not yet measured
   also excluded the hold buffers ``HB1xp67`` to ``HB4xp67``, which made the
   repair run out of buffers (RSZ-0060) in the earlier runs.
   ``syn/config.mk`` now allows them and repairs with a 15 ps margin, and
-  hold buffers make up about 13% of the instances of the two routed units.
+  hold buffers make up about 13% of the instances of ``eul_tcs`` and ``eul_daq``.
 * The e/gamma sorter, ``eul_muo``, ``eul_sum`` and ``eul_gdl`` whole have no
   chosen reduced size for layout yet, and ``eul_gdl`` has no parameter for
   the number of engines built.

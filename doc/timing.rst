@@ -105,8 +105,22 @@ Areas are in square micrometres and slacks in picoseconds.
      - +82.6
      - 0
      - 0
+   * - ``eul_srt``
+     - muon shape (``NumIn 16 NumOut 8 NumInRows 1 ItemW 34 KeyW 9 OutCycle 8``)
+     - 13,242
+     - 1,736.7
+     - 0
+     - +1,169.2
+     - +10.3
+     - +81.6
+     - 0
+     - 0
 
-Both units are routed clean: every net routed, no router DRC violation, and
+The muon sorter (``u_srt_mu``) is small enough to run at the product's
+shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
+the RTL of the current tree and took 45 minutes with a peak of 4.8 GB.
+
+The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
 and 11.9 ps (``eul_daq``) of the 15 ps hold margin at BC, so a margin of 15
 ps is about the least that holds. The flop-to-macro write data of ``eul_daq``,
@@ -734,7 +748,7 @@ is still open.
 Units not routed
 ----------------
 
-Every unit but ``eul_tcs`` and ``eul_daq`` still has to be taken through
+Every unit but ``eul_tcs``, ``eul_daq`` and the muon sorter still has to be taken through
 detailed route with the settings of this page. The earlier figures, where
 they exist, are given above.
 
@@ -744,9 +758,6 @@ they exist, are given above.
    * - Unit or run
      - Size to run
      - Earlier result
-   * - ``eul_srt`` (muon shape)
-     - full
-     - after clock tree synthesis
    * - ``eul_gdl_eng``
      - full, ``Copies 8``
      - after clock tree synthesis
