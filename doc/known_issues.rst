@@ -85,12 +85,12 @@ Targets not yet met or not yet measured
   the development machine (``taskset -c 0,1``) with an empty HOME, while
   layout and gate-level runs used its other six cores. That meets the limit
   of one hour but not the aim of half an hour. ``make mutants`` took 1,837 s
-  of it, most of that in the proofs of ``m09`` and ``m33`` (899 s and 574 s,
-  nearly all in the base case of the fourth step of ``muo_equiv``; depth 3
-  did not close the induction, and abc pdr and Yices were slower) and the
-  cold base build of the mutant harness (572 s). ``make test`` builds the
-  harness with coverage from cold (665 s), because the compiler cache of CI
-  starts empty.
+  of it, most of that in the proofs of ``m09`` and ``m33`` (899 s and 574 s)
+  and the cold base build of the mutant harness (572 s). Nearly all of the
+  proof time is the base case at the fourth step of ``muo_equiv``. Depth 3
+  does not close the induction, and abc pdr and Yices were slower than
+  Bitwuzla. ``make test`` builds the harness with coverage from cold (665
+  s), because the compiler cache of CI starts empty.
 * The gate-level checks of the whole block (``make gls`` and
   ``make gls-reset`` on the netlist of ``make synth``, about a million
   cells) have not been run, because they need more memory than the build
