@@ -106,8 +106,8 @@ the rest of the block.
      - 1.5 GB
    * - ``eul_gdl``
      - 312,270
-     - not run to the end
-     - not ended after 30 min
+     - not run, build stopped at the 6 GB limit
+     - stopped after 38 min
      - pass
      - 3.9 GB (reset check)
    * - ``eul_tcs``

@@ -98,7 +98,10 @@ Targets not yet met or not yet measured
   own netlist instead (``GLS_UNIT=<unit>``), synthesized by the same
   scripts, with the rest of ``eul_top`` in RTL.
 * The ``smoke`` test has not been run with the netlist of ``eul_gdl``
-  (312,270 cells), whose Verilator build had not ended after 30 minutes.
+  (312,270 cells). Its Verilator build stopped with an allocation failure
+  at the 6 GB address-space limit that ``make gls`` sets on each step
+  (``GLS_MEM_KB``), after 38 minutes, and it was not repeated with a larger
+  limit for lack of time.
   The other 13 units and sorter shapes pass it, each with its own netlist in
   place of its RTL.
 * The reset check drives a generic stimulus, so some control outputs stay
