@@ -29,8 +29,8 @@ Targets not yet met or not yet measured
   leave out the tables, the algorithm units, 15 engines and the wiring
   between them. The e/gamma sorter has not been through the flow, because
   even its six-output shape (45,615 cells) did not fit the time available.
-* Only ``eul_tcs``, ``eul_daq`` and the muon-shaped ``eul_srt`` are routed
-  clean at both corners (``make pnr-report``, ``doc/timing.rst``). The other
+* Only ``eul_tcs``, ``eul_daq``, the muon-shaped ``eul_srt`` and the
+  algorithm unit of ``eul_gdl`` are routed clean at both corners (``make pnr-report``, ``doc/timing.rst``). The other
   units have not been run with the current hold settings, and their hold
   figures are from clock tree synthesis with the earlier ones. Routing a
   unit of 15,000 instances took 45 minutes to two hours on the shared

@@ -115,10 +115,23 @@ Areas are in square micrometres and slacks in picoseconds.
      - +81.6
      - 0
      - 0
+   * - ``eul_gdl_algo``
+     - full, one of the 64 algorithm units of ``eul_gdl``
+     - 2,458
+     - 252.0
+     - 0
+     - +1,033.9
+     - +11.2
+     - +85.0
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
-the RTL of the current tree and took 45 minutes with a peak of 4.8 GB.
+the RTL of the current tree and took 45 minutes with a peak of 4.8 GB. The
+algorithm unit of ``eul_gdl`` (truth table, fractional prescaler and mask
+of one algorithm) took 11 minutes. The run leaves out the other 63
+algorithm units and the wiring from the condition engines and the tables.
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
@@ -748,7 +761,7 @@ is still open.
 Units not routed
 ----------------
 
-Every unit but ``eul_tcs``, ``eul_daq`` and the muon sorter still has to be taken through
+Every unit but ``eul_tcs``, ``eul_daq``, the muon sorter and the algorithm unit of ``eul_gdl`` still has to be taken through
 detailed route with the settings of this page. The earlier figures, where
 they exist, are given above.
 
@@ -761,9 +774,6 @@ they exist, are given above.
    * - ``eul_gdl_eng``
      - full, ``Copies 8``
      - after clock tree synthesis
-   * - ``eul_gdl_algo``
-     - full
-     - none
    * - ``eul_gdl_tbl``, algorithm and condition tables
      - full, ``Width 728`` and ``Width 2944``
      - none
