@@ -32,7 +32,7 @@ SS_LIBS = $(addprefix $(PLATFORM_DIR)/lib/NLDM/asap7sc7p5t_, \
 CELL_LIBS = $(addprefix $(SYN_DIR)/lib/,$(notdir $(SS_LIBS:.gz=)))
 
 .DEFAULT_GOAL := all
-.PHONY: all lint lint-verilator lint-slang lint-format elab synth pnr pnr-report test
+.PHONY: all lint lint-verilator lint-slang lint-format elab synth synth-unit pnr pnr-report test
 
 all: lint elab test
 
@@ -86,6 +86,21 @@ pnr:
 # routed figures of every run folder, failing on a miss or a missing report
 pnr-report:
 	$(PYTHON) syn/pnr_report.py $(PNR_DIR)
+
+# cells and flip-flops of one unit after synthesis with the scripts of make
+# synth, whole or at the reduced size of PARAMS, outside CI; FLAT=1 reads
+# the unit flat, as the OpenROAD flow does
+FLAT ?=
+UNIT_SYN_DIR = $(BUILD)/syn_unit/$(RUN)
+synth-unit: $(SYN_DIR)/libs.done
+	@mkdir -p $(UNIT_SYN_DIR)
+	params="$$($(PYTHON) syn/unit_cells.py params $(PARAMS))" || exit 1; \
+	TOP=$(UNIT) FILELIST=$(FILELIST) SYN_DIR=$(UNIT_SYN_DIR) MACRO_LIBS="$(MACRO_LIBS)" SYN_PARAMS="$$params" \
+	  SYN_FLAT=$(FLAT) $(YOSYS) -q -l $(UNIT_SYN_DIR)/synth.log -c syn/synth.tcl
+	TOP=$(UNIT) SYN_DIR=$(UNIT_SYN_DIR) CLOCK_PS=$(CLOCK_PS) CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
+	  DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \
+	  $(YOSYS) -q -l $(UNIT_SYN_DIR)/map.log -c syn/map.tcl
+	$(PYTHON) syn/unit_cells.py cells $(UNIT_SYN_DIR)/mapped.json | tee $(UNIT_SYN_DIR)/cells.txt
 
 # tests: the runner comes from dv/tb.mk, unit testbenches from dv/<unit>/<unit>.mk
 -include dv/tb.mk

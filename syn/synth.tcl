@@ -12,7 +12,14 @@ if {[info exists ::env(SYN_PARAMS)]} {
   set params $::env(SYN_PARAMS)
 }
 
-yosys read_slang --keep-hierarchy -DSYNTHESIS -DEUL_ASAP7 -f $::env(FILELIST) --top $top {*}$params
+# A unit can be read flat, as the OpenROAD flow reads it, so that constants
+# cross module boundaries. make synth keeps the hierarchy.
+set hierarchy --keep-hierarchy
+if {[info exists ::env(SYN_FLAT)] && $::env(SYN_FLAT) eq "1"} {
+  set hierarchy {}
+}
+
+yosys read_slang {*}$hierarchy -DSYNTHESIS -DEUL_ASAP7 -f $::env(FILELIST) --top $top {*}$params
 yosys hierarchy -check -top $top
 yosys synth -top $top -noabc
 yosys tee -q -o $out/stat.json stat -json -hierarchy -top $top
