@@ -497,9 +497,10 @@ Reduced runs
 
 A unit of more than 40,000 cells after synthesis is too large for a run in
 the time and memory available, so it is run with fewer copies of its
-repeated slice. Each such unit has a parameter for this, whose default
-builds the full unit, so simulation and ``make synth`` are not affected. The ports keep their full width, and the slices not built read
-their inputs as zero or drive zero, so synthesis removes them. Every stage
+repeated slice. Each such unit has parameters for this, whose defaults
+build the full unit, so simulation and ``make synth`` are not affected. The
+ports keep their full width, and the slices not built read their inputs as
+zero or drive zero, so synthesis removes them. Every stage
 of a built slice is the same logic as in the full unit. What a reduced run
 leaves out is the area of the other slices and the longer wires and larger
 buffer trees of the full floorplan. Nets shared by all slices (a bank
@@ -539,6 +540,11 @@ unit, so their paths read somewhat optimistic.
      - ``NumIn 16 NumOut 6 NumInRows 10 ItemW 26 KeyW 16 OutCycle 23``
      - 28,258
      - list entries 6 to 11 of the three running lists and of the final merge, so the merge compares are 6 by 6 instead of 12 by 12 and its counts one bit narrower
+   * - ``eul_srt`` (e/gamma shape)
+     - 81,227
+     - ``NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22``
+     - 27,773
+     - inputs 20 to 31 of each row, so the row stage compares 190 pairs instead of 496, and list entries 6 to 11 as in the jet shape
 
 The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
 which by design has no register of its own: the input ``lane_en_i`` through
@@ -551,6 +557,25 @@ bad-phase select and the lane's take-part flag to the payload register.
 The jet sorter is reduced through its own ``NumOut`` parameter instead, with
 6 list entries in place of 12, so its output port is narrower too. Its row
 stage, which compares and ranks the 16 inputs, is built in full.
+
+The e/gamma sorter is reduced through the same parameters, and its RTL is
+unchanged. Its bulk is in the merge of the three running lists and the final
+merge, which grow with the square of ``NumOut``. With 16 inputs and all 12
+list entries it still has 59,949 cells, so ``NumOut`` is 6 as in the jet
+shape. With 20 inputs the row stage keeps its all-pairs compare, its rank
+count and its rank select, with ranks of 5 bits as in the full shape. The
+output strobe depends on ``NumInRows`` alone, so ``OutCycle`` 22 stays
+inside its window of 18 to 27 cycles. The unit testbench passes at this
+shape when it is built as an extra configuration
+(``make build/srt/egr/Vsrt_egr SRT_CONFIGS=egr SRT_PARAMS_egr="egr 20 6 10 24 12 22"``).
+
+The cell counts of the e/gamma sorter are from ``make synth-unit``, which
+runs the scripts of ``make synth`` on one unit, whole or at the size of its
+``PARAMS``, and prints its cells and flip-flops.
+
+The sizes are chosen and not yet run through the flow. The runs are::
+
+   make pnr UNIT=eul_srt RUN=eul_srt_eg_reduced PARAMS="NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 7,201 and 5,786 pins, so ``syn/config.mk`` gives them core utilizations of
@@ -787,7 +812,7 @@ they exist, are given above.
      - reduced, as under Reduced runs
      - after clock tree synthesis
    * - ``eul_srt`` (e/gamma shape)
-     - reduced, with fewer inputs, not yet chosen
+     - reduced, as under Reduced runs
      - none
    * - ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc``
      - reduced, as under Reduced runs
