@@ -545,6 +545,11 @@ unit, so their paths read somewhat optimistic.
      - ``NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22``
      - 27,773
      - inputs 20 to 31 of each row, so the row stage compares 190 pairs instead of 496, and list entries 6 to 11 as in the jet shape
+   * - ``eul_sum``
+     - 70,775
+     - ``NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1``
+     - 29,801
+     - column groups 4 to 15 (48 of the 64 tower columns), 12 of the 16 jet slots, and the Ey and HTy product units
 
 The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
 which by design has no register of its own: the input ``lane_en_i`` through
@@ -569,17 +574,52 @@ inside its window of 18 to 27 cycles. The unit testbench passes at this
 shape when it is built as an extra configuration
 (``make build/srt/egr/Vsrt_egr SRT_CONFIGS=egr SRT_PARAMS_egr="egr 20 6 10 24 12 22"``).
 
-The cell counts of the e/gamma sorter are from ``make synth-unit``, which
-runs the scripts of ``make synth`` on one unit, whole or at the size of its
-``PARAMS``, and prints its cells and flip-flops.
+``eul_sum`` has three parameters. Group q holds the tower columns q, 63−q,
+31−q and 32+q, and a reduced run builds the first ``NumBuiltGroups`` groups
+with all four columns, so each group still takes its full x and y
+differences. Each product lane then selects among 2 groups instead of 8. The
+jet slots built are spread evenly around phi (slots 0, 4, 8 and 12 with
+``NumBuiltJets 4``), so every HTx and HTy group still compares bins on both
+of its sides. The four product units alone hold 26,700 cells, so
+``NumBuiltAxes 1`` leaves out the Ey and HTy units. The Ex and HTx units are
+kept with their squares, and MET² and MHT² are then the squares of Ex and
+HTx, so their final adds are gone. The four-tower add, the 16 x 16 multiply
+or square and the 32-bit threshold compares with the bank select, the worst
+path of the full unit, are all kept.
+
+The cell counts of the e/gamma sorter and ``eul_sum`` are from
+``make synth-unit``, which runs the scripts of ``make synth`` on one unit,
+whole or at the size of its ``PARAMS``, and prints its cells and flip-flops.
+With the default values, the units that have such parameters synthesize to
+the same cells and flip-flops as their RTL before the parameters were added,
+counted with the same scripts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells before
+     - Flip-flops before
+     - Cells after
+     - Flip-flops after
+   * - ``eul_sum``
+     - 70,775
+     - 6,979
+     - 70,775
+     - 6,979
 
 The sizes are chosen and not yet run through the flow. The runs are::
 
    make pnr UNIT=eul_srt RUN=eul_srt_eg_reduced PARAMS="NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
+   make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 7,201 and 5,786 pins, so ``syn/config.mk`` gives them core utilizations of
-15 and 30 percent to make room for the pins, as for ``eul_csr``.
+15 and 30 percent to make room for the pins, as for ``eul_csr``. The reduced
+``eul_sum`` has 5,316 pins. At 40 percent its die would hold about 4,000 pin
+positions by the cell area of ``make synth-unit`` and the pin spacing of
+``eul_csr``, so it is given 20 percent. This setting is an estimate and has
+not been tried in the flow.
 
 Stages measured
 ---------------
@@ -817,9 +857,12 @@ they exist, are given above.
    * - ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc``
      - reduced, as under Reduced runs
      - after clock tree synthesis
-   * - ``eul_muo``, ``eul_sum``
+   * - ``eul_muo``
      - reduced, parameters not yet chosen
-     - after global placement (``eul_muo``) and clock tree synthesis (``eul_sum``), both full
+     - after global placement, full
+   * - ``eul_sum``
+     - reduced, as under Reduced runs
+     - after clock tree synthesis, full
    * - ``eul_gdl_pair``
      - full (61,760 cells, about 18 GB)
      - after clock tree synthesis

@@ -3,7 +3,12 @@
 module eul_sum
   import eul_pkg::*;
   import eul_sum_pkg::*;
-(
+#(
+    // fewer column groups, jet slots and product units only for a reduced layout run
+    parameter int unsigned NumBuiltGroups = NumCols / 4,
+    parameter int unsigned NumBuiltJets   = JetsPerRow,
+    parameter int unsigned NumBuiltAxes   = 2
+) (
     input  logic             clk_i,
     // verilator lint_off SYNCASYNCNET
     input  logic             rst_ni,       // assertions disable on the reset as well
@@ -31,6 +36,12 @@ module eul_sum
   localparam int unsigned LastRow = NumRows - 1;
   localparam int unsigned ExSqTap = 5;
   localparam int unsigned NumThr = 8;
+
+  // columns of the groups built, q and 32+q from the bottom of their half
+  // and 31-q and 63-q from the top
+  localparam logic [NumGroups-1:0] GroupsLow = NumGroups'((1 << NumBuiltGroups) - 1);
+  localparam logic [NumGroups-1:0] GroupsHigh = GroupsLow << (NumGroups - NumBuiltGroups);
+  localparam logic [NumCols-1:0] ColBuilt = {GroupsHigh, GroupsLow, GroupsHigh, GroupsLow};
 
   // column sums of both rings
   logic [  NumCols-1:0][ColSumW-1:0] col_sum_q;
@@ -76,7 +87,7 @@ module eul_sum
         col_acc_q[c] <= col_next[c];
       end
       if (col_last_q[c/ColsPerCopy]) begin
-        col_lat_q[c] <= col_next[c];
+        col_lat_q[c] <= ColBuilt[c] ? col_next[c] : '0;
       end
     end
   end
@@ -238,27 +249,34 @@ module eul_sum
       .res_o       (ex_res)
   );
 
-  eul_sum_dot #(
-      .MagW    (GrpW),
-      .FracW   (16),
-      .IntW    (ExIntW),
-      .NumSteps(ExSteps)
-  ) u_dot_ey (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .term_valid_i(term_step_q.valid),
-      .term_first_i(term_step_q.first),
-      .term_last_i (term_step_q.last),
-      .term_neg_i  (term_y_neg_q),
-      .term_mag_i  (term_y_mag_q),
-      .term_coef_i (term_y_coef_q),
-      .sq_valid_i  (1'b0),
-      .sq_op_i     ('0),
-      .sq_valid_o  (ey_sq_valid),
-      .sq_o        (ey_sq),
-      .res_valid_o (ey_res_valid),
-      .res_o       (ey_res)
-  );
+  if (NumBuiltAxes > 1) begin : gen_built_ey
+    eul_sum_dot #(
+        .MagW    (GrpW),
+        .FracW   (16),
+        .IntW    (ExIntW),
+        .NumSteps(ExSteps)
+    ) u_dot_ey (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .term_valid_i(term_step_q.valid),
+        .term_first_i(term_step_q.first),
+        .term_last_i (term_step_q.last),
+        .term_neg_i  (term_y_neg_q),
+        .term_mag_i  (term_y_mag_q),
+        .term_coef_i (term_y_coef_q),
+        .sq_valid_i  (1'b0),
+        .sq_op_i     ('0),
+        .sq_valid_o  (ey_sq_valid),
+        .sq_o        (ey_sq),
+        .res_valid_o (ey_res_valid),
+        .res_o       (ey_res)
+    );
+  end else begin : gen_unbuilt_ey
+    assign ey_sq_valid  = 1'b0;
+    assign ey_sq        = '0;
+    assign ey_res_valid = ex_res_valid;
+    assign ey_res       = '0;
+  end
 
   // The squares wait for the idle slot between two crossings' products. This
   // relies on crossings ten cycles apart, which ExSquareSlotFree checks.
@@ -304,7 +322,10 @@ module eul_sum
   logic [SumHtW-1:0] ht;
   logic [      31:0] mht2;
 
-  eul_sum_ht u_ht (
+  eul_sum_ht #(
+      .NumBuiltJets(NumBuiltJets),
+      .NumBuiltAxes(NumBuiltAxes)
+  ) u_ht (
       .clk_i    (clk_i),
       .rst_ni   (rst_ni),
       .jet_row_i(jet_row_i),
@@ -362,5 +383,14 @@ module eul_sum
   `EUL_ASSERT(ExSquareSlotFree, ex_dly_q[ExSqTap] |-> !term_step_q.valid)
   `EUL_ASSERT(ExEyTogether, ex_res_valid == ey_res_valid)
   `EUL_ASSERT(EySquaresNothing, !ey_sq_valid)
+
+  // each product lane takes every other group
+  if (NumBuiltGroups < NumDotLanes || NumBuiltGroups > NumGroups) begin : gen_bad_groups
+    $error("eul_sum: NumBuiltGroups outside NumDotLanes to NumGroups");
+  end
+
+  if (NumBuiltAxes < 1 || NumBuiltAxes > 2) begin : gen_bad_axes
+    $error("eul_sum: NumBuiltAxes outside 1 to 2");
+  end
 
 endmodule

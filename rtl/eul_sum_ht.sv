@@ -3,7 +3,11 @@
 module eul_sum_ht
   import eul_pkg::*;
   import eul_sum_pkg::*;
-(
+#(
+    // fewer jet slots and product units only for a reduced layout run
+    parameter int unsigned NumBuiltJets = JetsPerRow,
+    parameter int unsigned NumBuiltAxes = 2
+) (
     input  logic                  clk_i,
     // verilator lint_off SYNCASYNCNET
     input  logic                  rst_ni,     // assertions disable on the reset as well
@@ -29,6 +33,8 @@ module eul_sum_ht
   localparam int unsigned SqW = 2 * OpW;
   localparam int unsigned NumCopies = 4;
   localparam int unsigned LastRow = NumRows - 1;
+
+  localparam int unsigned JetStride = JetsPerRow / NumBuiltJets;
 
   // jets that enter the jet sums
   step_t                              jet_step_q;
@@ -59,6 +65,14 @@ module eul_sum_ht
       jet_et_q[m]  <= (jet_row_i.jet[m].valid && (jet_row_i.jet[m].et >= ht_jet_thr)) ?
           jet_row_i.jet[m].et : '0;
       jet_odd_q[m] <= jet_row_i.jet[m].phi[0];
+    end
+
+    // Slots built are spread evenly around phi, so that every HTx and HTy
+    // group still compares bins on both of its sides. The others hold zero.
+    for (int g = 0; g < NumBuiltJets; g++) begin
+      for (int k = 1; k < JetStride; k++) begin
+        jet_et_q[JetStride*g+k] <= '0;
+      end
     end
   end
 
@@ -269,27 +283,34 @@ module eul_sum_ht
       .res_o       (htx_res)
   );
 
-  eul_sum_dot #(
-      .MagW    (HtGrpW),
-      .FracW   (15),
-      .IntW    (HtIntW),
-      .NumSteps(HtSteps)
-  ) u_dot_hty (
-      .clk_i       (clk_i),
-      .rst_ni      (rst_ni),
-      .term_valid_i(hterm_step_q.valid),
-      .term_first_i(hterm_step_q.first),
-      .term_last_i (hterm_step_q.last),
-      .term_neg_i  (hterm_y_neg_q),
-      .term_mag_i  (hterm_y_mag_q),
-      .term_coef_i (hterm_coef_q),
-      .sq_valid_i  (1'b0),
-      .sq_op_i     ('0),
-      .sq_valid_o  (hty_sq_valid),
-      .sq_o        (hty_sq),
-      .res_valid_o (hty_res_valid),
-      .res_o       (hty_res)
-  );
+  if (NumBuiltAxes > 1) begin : gen_built_hty
+    eul_sum_dot #(
+        .MagW    (HtGrpW),
+        .FracW   (15),
+        .IntW    (HtIntW),
+        .NumSteps(HtSteps)
+    ) u_dot_hty (
+        .clk_i       (clk_i),
+        .rst_ni      (rst_ni),
+        .term_valid_i(hterm_step_q.valid),
+        .term_first_i(hterm_step_q.first),
+        .term_last_i (hterm_step_q.last),
+        .term_neg_i  (hterm_y_neg_q),
+        .term_mag_i  (hterm_y_mag_q),
+        .term_coef_i (hterm_coef_q),
+        .sq_valid_i  (1'b0),
+        .sq_op_i     ('0),
+        .sq_valid_o  (hty_sq_valid),
+        .sq_o        (hty_sq),
+        .res_valid_o (hty_res_valid),
+        .res_o       (hty_res)
+    );
+  end else begin : gen_unbuilt_hty
+    assign hty_sq_valid  = 1'b0;
+    assign hty_sq        = '0;
+    assign hty_res_valid = htx_res_valid;
+    assign hty_res       = '0;
+  end
 
   // The squares use the idle slot before the next crossing's products, which
   // relies on crossings ten cycles apart (HtSquareSlotFree).
@@ -343,5 +364,13 @@ module eul_sum_ht
   `EUL_ASSERT(HtSquareSlotFree, ht_sq_req_q |-> !hterm_step_q.valid)
   `EUL_ASSERT(HtxHtyTogether, htx_res_valid == hty_res_valid)
   `EUL_ASSERT(HtySquaresNothing, !hty_sq_valid)
+
+  if (NumBuiltJets < 1 || JetsPerRow % NumBuiltJets != 0) begin : gen_bad_jets
+    $error("eul_sum_ht: NumBuiltJets does not divide JetsPerRow");
+  end
+
+  if (NumBuiltAxes < 1 || NumBuiltAxes > 2) begin : gen_bad_axes
+    $error("eul_sum_ht: NumBuiltAxes outside 1 to 2");
+  end
 
 endmodule

@@ -67,6 +67,12 @@ ifeq ($(UNIT),eul_cal)
 export CORE_UTILIZATION = 30
 endif
 
+# the same holds for the reduced run of eul_sum, with 5,316 pins and a die
+# perimeter of about 520 um
+ifeq ($(UNIT),eul_sum)
+export CORE_UTILIZATION = 20
+endif
+
 # The platform keeps every xp cell out, the hold buffers HB1xp67 to HB4xp67
 # too, and the hold repair then runs out of buffers, so the xp families are
 # named one by one without HB. DFFHQx4 stays out as in make synth. The
