@@ -550,6 +550,11 @@ unit, so their paths read somewhat optimistic.
      - ``NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1``
      - 29,801
      - column groups 4 to 15 (48 of the 64 tower columns), 12 of the 16 jet slots, and the Ey and HTy product units
+   * - ``eul_muo``
+     - 45,259
+     - ``NumBuiltMuoLanes 2``
+     - 21,059
+     - muon lanes 2 and 3 (muons 8 to 15), so 16 of the 64 duplicate pairs are compared
 
 The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
 which by design has no register of its own: the input ``lane_en_i`` through
@@ -587,7 +592,13 @@ HTx, so their final adds are gone. The four-tower add, the 16 x 16 multiply
 or square and the 32-bit threshold compares with the bank select, the worst
 path of the full unit, are all kept.
 
-The cell counts of the e/gamma sorter and ``eul_sum`` are from
+``eul_muo`` builds the first ``NumBuiltMuoLanes`` muon lanes, at least two
+because the duplicate removal pairs each lane with the next one. With two
+lanes, each of the 8 muons built keeps its three-column isolation select
+over all 32 super-tower columns and its pT code, and its removal OR has 4
+pair terms instead of 8.
+
+The cell counts of the e/gamma sorter, ``eul_sum`` and ``eul_muo`` are from
 ``make synth-unit``, which runs the scripts of ``make synth`` on one unit,
 whole or at the size of its ``PARAMS``, and prints its cells and flip-flops.
 With the default values, the units that have such parameters synthesize to
@@ -607,19 +618,26 @@ counted with the same scripts.
      - 6,979
      - 70,775
      - 6,979
+   * - ``eul_muo``
+     - 45,259
+     - 2,317
+     - 45,259
+     - 2,317
 
 The sizes are chosen and not yet run through the flow. The runs are::
 
    make pnr UNIT=eul_srt RUN=eul_srt_eg_reduced PARAMS="NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
    make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"
+   make pnr UNIT=eul_muo RUN=eul_muo_reduced PARAMS="NumBuiltMuoLanes 2"
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 7,201 and 5,786 pins, so ``syn/config.mk`` gives them core utilizations of
 15 and 30 percent to make room for the pins, as for ``eul_csr``. The reduced
-``eul_sum`` has 5,316 pins. At 40 percent its die would hold about 4,000 pin
-positions by the cell area of ``make synth-unit`` and the pin spacing of
-``eul_csr``, so it is given 20 percent. This setting is an estimate and has
-not been tried in the flow.
+``eul_sum`` and ``eul_muo`` have 5,316 and 3,588 pins. At 40 percent their
+dies would hold about 4,000 and 3,200 pin positions by the cell area of
+``make synth-unit`` and the pin spacing of ``eul_csr``, so they are given 20
+and 30 percent. These two settings are estimates and have not been tried in
+the flow.
 
 Stages measured
 ---------------
@@ -857,12 +875,9 @@ they exist, are given above.
    * - ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc``
      - reduced, as under Reduced runs
      - after clock tree synthesis
-   * - ``eul_muo``
-     - reduced, parameters not yet chosen
-     - after global placement, full
-   * - ``eul_sum``
+   * - ``eul_muo``, ``eul_sum``
      - reduced, as under Reduced runs
-     - after clock tree synthesis, full
+     - after global placement (``eul_muo``) and clock tree synthesis (``eul_sum``), both full
    * - ``eul_gdl_pair``
      - full (61,760 cells, about 18 GB)
      - after clock tree synthesis

@@ -35,6 +35,7 @@ rtl/eul_cal_tbl.sv | default: acc_state_q <= AccIdle; | * | * | the four states 
 rtl/eul_gdl.sv | for (int k = 1; k < SumHold; k++) begin | * | * | SumHold is 1 with the package timing, so the loop body is empty
 rtl/eul_sum.sv | col_lat_q[c] <= ColBuilt[c] ? col_next[c] : '0; | cond_else | * | every column is built at the default NumBuiltGroups, so the zero of a column not built is never taken
 rtl/eul_sum_ht.sv | for (int k = 1; k < JetStride; k++) begin | * | * | every jet slot is built at the default NumBuiltJets, so the loop over the slots not built is empty
+rtl/eul_muo.sv | for (int m = NumBuiltMuoLanes; m < NumMuoLanes; m++) begin | * | * | every muon lane is built at the default NumBuiltMuoLanes, so the loop over the lanes not built is empty
 rtl/eul_gdl_eng.sv | if (i < NumEgSorted) begin | else | * | NumObjSlots equals NumEgSorted, so the bound always holds
 rtl/eul_gdl_eng.sv | if (i < NumJetSorted) begin | else | * | NumObjSlots equals NumJetSorted, so the bound always holds
 rtl/eul_gdl_pair.sv | function automatic int list_slot(int list, bit latest); | * | * | constant function, run during elaboration for the schedule checks and never at run time

@@ -2,7 +2,10 @@
 
 module eul_muo
   import eul_pkg::*;
-(
+#(
+    // fewer muon lanes only for a reduced layout run
+    parameter int unsigned NumBuiltMuoLanes = NumMuoLanes
+) (
     input  logic            clk_i,
     // verilator lint_off SYNCASYNCNET
     input  logic            rst_ni,     // assertions disable on the reset as well
@@ -24,6 +27,11 @@ module eul_muo
   localparam int unsigned DiffW = 8;
   localparam int unsigned CodeW = 3;
   localparam int unsigned NumThr = 4;
+
+  // duplicate removal pairs a lane with the next one
+  if (NumBuiltMuoLanes < 2 || NumBuiltMuoLanes > NumMuoLanes) begin : gen_bad_lanes
+    $error("eul_muo: NumBuiltMuoLanes outside 2 to NumMuoLanes");
+  end
 
   typedef struct packed {
     logic valid;
@@ -80,7 +88,7 @@ module eul_muo
   // A low word waits for its high word, so that crossing n+2 first writes a set
   // at the edge that loads crossing n's muon set from it.
   always_ff @(posedge clk_i) begin
-    for (int m = 0; m < NumMuoLanes; m++) begin
+    for (int m = 0; m < NumBuiltMuoLanes; m++) begin
       if (lnk_lo_word) begin
         lo_q[m].valid   <= lane_lo[m].valid;
         lo_q[m].quality <= lane_lo[m].quality;
@@ -95,6 +103,13 @@ module eul_muo
           end
         end
       end
+    end
+
+    // lanes not built hold zero
+    for (int m = NumBuiltMuoLanes; m < NumMuoLanes; m++) begin
+      lo_q[m] <= '0;
+      cand_q[0][MuonsPerLane*m+:MuonsPerLane] <= '0;
+      cand_q[1][MuonsPerLane*m+:MuonsPerLane] <= '0;
     end
   end
 

@@ -67,10 +67,13 @@ ifeq ($(UNIT),eul_cal)
 export CORE_UTILIZATION = 30
 endif
 
-# the same holds for the reduced run of eul_sum, with 5,316 pins and a die
-# perimeter of about 520 um
+# the same holds for the reduced runs of eul_sum and eul_muo, with 5,316 and
+# 3,588 pins and die perimeters of about 520 um and 350 um
 ifeq ($(UNIT),eul_sum)
 export CORE_UTILIZATION = 20
+endif
+ifeq ($(UNIT),eul_muo)
+export CORE_UTILIZATION = 30
 endif
 
 # The platform keeps every xp cell out, the hold buffers HB1xp67 to HB4xp67
