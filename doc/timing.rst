@@ -555,6 +555,11 @@ unit, so their paths read somewhat optimistic.
      - ``NumBuiltMuoLanes 2``
      - 21,059
      - muon lanes 2 and 3 (muons 8 to 15), so 16 of the 64 duplicate pairs are compared
+   * - ``eul_gdl_pair``
+     - 56,007
+     - ``NumBuiltLanes 3``
+     - 23,888
+     - lanes 3 to 6, so 27 of the 66 pairs are computed and held
 
 The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
 which by design has no register of its own: the input ``lane_en_i`` through
@@ -598,12 +603,18 @@ lanes, each of the 8 muons built keeps its three-column isolation select
 over all 32 super-tower columns and its pT code, and its removal OR has 4
 pair terms instead of 8.
 
-The cell counts of the e/gamma sorter, ``eul_sum`` and ``eul_muo`` are from
-``make synth-unit``, which runs the scripts of ``make synth`` on one unit,
-whole or at the size of its ``PARAMS``, and prints its cells and flip-flops.
-With the default values, the units that have such parameters synthesize to
-the same cells and flip-flops as their RTL before the parameters were added,
-counted with the same scripts.
+Every lane of the pair unit has the same stages, so a reduced
+``eul_gdl_pair`` keeps the 10-slot object select, the energy product, the
+cosh and cos tables, the two 16 x 14 multiplies and the M2 recombination,
+the worst stage of the full unit, in each lane built. Lane 0 also times the
+tag, so it is always built.
+
+The cell counts of the e/gamma sorter, ``eul_sum``, ``eul_muo`` and
+``eul_gdl_pair`` are from ``make synth-unit``, which runs the scripts of
+``make synth`` on one unit, whole or at the size of its ``PARAMS``, and
+prints its cells and flip-flops. With the default values, the units that
+have such parameters synthesize to the same cells and flip-flops as their
+RTL before the parameters were added, counted with the same scripts.
 
 .. list-table::
    :header-rows: 1
@@ -623,21 +634,27 @@ counted with the same scripts.
      - 2,317
      - 45,259
      - 2,317
+   * - ``eul_gdl_pair``
+     - 56,007
+     - 8,134
+     - 56,007
+     - 8,134
 
 The sizes are chosen and not yet run through the flow. The runs are::
 
    make pnr UNIT=eul_srt RUN=eul_srt_eg_reduced PARAMS="NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
    make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"
    make pnr UNIT=eul_muo RUN=eul_muo_reduced PARAMS="NumBuiltMuoLanes 2"
+   make pnr UNIT=eul_gdl_pair RUN=eul_gdl_pair_reduced PARAMS="NumBuiltLanes 3"
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 7,201 and 5,786 pins, so ``syn/config.mk`` gives them core utilizations of
 15 and 30 percent to make room for the pins, as for ``eul_csr``. The reduced
-``eul_sum`` and ``eul_muo`` have 5,316 and 3,588 pins. At 40 percent their
-dies would hold about 4,000 and 3,200 pin positions by the cell area of
-``make synth-unit`` and the pin spacing of ``eul_csr``, so they are given 20
-and 30 percent. These two settings are estimates and have not been tried in
-the flow.
+``eul_sum``, ``eul_muo`` and ``eul_gdl_pair`` have 5,316, 3,588 and 4,039
+pins. At 40 percent their dies would hold about 4,000, 3,200 and 3,800 pin
+positions by the cell area of ``make synth-unit`` and the pin spacing of
+``eul_csr``, so they are given 20, 30 and 30 percent. These three settings
+are estimates and have not been tried in the flow.
 
 Stages measured
 ---------------
@@ -879,8 +896,8 @@ they exist, are given above.
      - reduced, as under Reduced runs
      - after global placement (``eul_muo``) and clock tree synthesis (``eul_sum``), both full
    * - ``eul_gdl_pair``
-     - full (61,760 cells, about 18 GB)
-     - after clock tree synthesis
+     - reduced, as under Reduced runs
+     - after clock tree synthesis, full
    * - ``eul_gdl``
      - reduced engine count, which needs a parameter for the number of engines built
      - none

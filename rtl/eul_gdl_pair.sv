@@ -4,7 +4,10 @@ module eul_gdl_pair
   import eul_pkg::*;
   import eul_gdl_pkg::*;
   import eul_gdl_trig_pkg::*;
-(
+#(
+    // fewer lanes only for a reduced layout run
+    parameter int unsigned NumBuiltLanes = PairLanes
+) (
     input  logic      clk_i,
     input  logic      rst_ni,
     input  eg_list_t  eg_list_i,
@@ -14,7 +17,6 @@ module eul_gdl_pair
     output tag_t      pair_tag_o
 );
 
-  localparam int unsigned PairLanes = 7;
   localparam int unsigned PairSlots = CyclesPerXing;
   localparam int unsigned NumSpare = PairLanes * PairSlots - NumPairs;
   localparam int unsigned NumObjs = 3 * NumLead;
@@ -121,6 +123,11 @@ module eul_gdl_pair
     $error("the last slot must be full, as it loads the kinematics directly");
   end
 
+  // lane 0 also times the tag
+  if (NumBuiltLanes < 1 || NumBuiltLanes > PairLanes) begin : g_lanes_check
+    $error("eul_gdl_pair: NumBuiltLanes outside 1 to PairLanes");
+  end
+
   // start pulses; the muon list is taken from the held lists in the cycle before
   // slot 0, and the tag is passed on at the last slot, because both are replaced
   // by the next crossing before this one's kinematics load
@@ -178,180 +185,188 @@ module eul_gdl_pair
   logic [PhiQW-1:0] lane_dphi[PairLanes];
 
   for (genvar l = 0; l < PairLanes; l++) begin : g_lane
-    // slot selects and result writes, one copy per lane
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        sel_q[l] <= '0;
-        wr_q[l]  <= '0;
-      end else begin
-        sel_q[l] <= {sel_q[l][PairSlots-2:0], go_q[1]};
-        wr_q[l]  <= {wr_q[l][PairSlots-2:0], sel_q[l][PairLatency-1]};
-      end
-    end
-
-    // objects of the slot
-    logic [PairEW-1:0] e1_d;
-    logic [PairEW-1:0] e2_d;
-    logic [ EtaQW-1:0] y1_d;
-    logic [ EtaQW-1:0] y2_d;
-    logic [ PhiQW-1:0] p1_d;
-    logic [ PhiQW-1:0] p2_d;
-
-    always_comb begin
-      e1_d = '0;
-      e2_d = '0;
-      y1_d = '0;
-      y2_d = '0;
-      p1_d = '0;
-      p2_d = '0;
-      for (int k = 0; k < PairSlots; k++) begin
-        if (slot_pair(l, k) >= 0 && sel_q[l][k]) begin
-          e1_d |= obj_e[pair_obj(slot_pair(l, k), 1'b0)];
-          e2_d |= obj_e[pair_obj(slot_pair(l, k), 1'b1)];
-          y1_d |= obj_y[pair_obj(slot_pair(l, k), 1'b0)];
-          y2_d |= obj_y[pair_obj(slot_pair(l, k), 1'b1)];
-          p1_d |= obj_p[pair_obj(slot_pair(l, k), 1'b0)];
-          p2_d |= obj_p[pair_obj(slot_pair(l, k), 1'b1)];
+    if (l < NumBuiltLanes) begin : g_built
+      // slot selects and result writes, one copy per lane
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          sel_q[l] <= '0;
+          wr_q[l]  <= '0;
+        end else begin
+          sel_q[l] <= {sel_q[l][PairSlots-2:0], go_q[1]};
+          wr_q[l]  <= {wr_q[l][PairSlots-2:0], sel_q[l][PairLatency-1]};
         end
       end
-    end
 
-    logic [PairEW-1:0] e1_q;
-    logic [PairEW-1:0] e2_q;
-    logic [ EtaQW-1:0] y1_q;
-    logic [ EtaQW-1:0] y2_q;
-    logic [ PhiQW-1:0] p1_q;
-    logic [ PhiQW-1:0] p2_q;
+      // objects of the slot
+      logic [PairEW-1:0] e1_d;
+      logic [PairEW-1:0] e2_d;
+      logic [ EtaQW-1:0] y1_d;
+      logic [ EtaQW-1:0] y2_d;
+      logic [ PhiQW-1:0] p1_d;
+      logic [ PhiQW-1:0] p2_d;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        e1_q <= '0;
-        e2_q <= '0;
-        y1_q <= '0;
-        y2_q <= '0;
-        p1_q <= '0;
-        p2_q <= '0;
-      end else begin
-        e1_q <= e1_d;
-        e2_q <= e2_d;
-        y1_q <= y1_d;
-        y2_q <= y2_d;
-        p1_q <= p1_d;
-        p2_q <= p2_d;
+      always_comb begin
+        e1_d = '0;
+        e2_d = '0;
+        y1_d = '0;
+        y2_d = '0;
+        p1_d = '0;
+        p2_d = '0;
+        for (int k = 0; k < PairSlots; k++) begin
+          if (slot_pair(l, k) >= 0 && sel_q[l][k]) begin
+            e1_d |= obj_e[pair_obj(slot_pair(l, k), 1'b0)];
+            e2_d |= obj_e[pair_obj(slot_pair(l, k), 1'b1)];
+            y1_d |= obj_y[pair_obj(slot_pair(l, k), 1'b0)];
+            y2_d |= obj_y[pair_obj(slot_pair(l, k), 1'b1)];
+            p1_d |= obj_p[pair_obj(slot_pair(l, k), 1'b0)];
+            p2_d |= obj_p[pair_obj(slot_pair(l, k), 1'b1)];
+          end
+        end
       end
-    end
 
-    // distances and the energy product
-    logic [  EtaQW:0] deta_up;
-    logic [EtaQW-1:0] deta_down;
-    logic [PhiQW-1:0] dphi_up;
-    logic [PhiQW-1:0] dphi_down;
-    logic [ProdW-1:0] prod_q;
-    logic [EtaQW-1:0] deta_q;
-    logic [PhiQW-1:0] dphi_q;
+      logic [PairEW-1:0] e1_q;
+      logic [PairEW-1:0] e2_q;
+      logic [ EtaQW-1:0] y1_q;
+      logic [ EtaQW-1:0] y2_q;
+      logic [ PhiQW-1:0] p1_q;
+      logic [ PhiQW-1:0] p2_q;
 
-    assign deta_up   = {1'b0, y1_q} - {1'b0, y2_q};
-    assign deta_down = y2_q - y1_q;
-    assign dphi_up   = p1_q - p2_q;
-    assign dphi_down = p2_q - p1_q;
-
-    // the short way round the phi ring is at most half of it
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        prod_q <= '0;
-        deta_q <= '0;
-        dphi_q <= '0;
-      end else begin
-        prod_q <= e1_q * e2_q;
-        deta_q <= deta_up[EtaQW] ? deta_down : deta_up[EtaQW-1:0];
-        dphi_q <= (dphi_up <= PhiQW'(128)) ? dphi_up : dphi_down;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          e1_q <= '0;
+          e2_q <= '0;
+          y1_q <= '0;
+          y2_q <= '0;
+          p1_q <= '0;
+          p2_q <= '0;
+        end else begin
+          e1_q <= e1_d;
+          e2_q <= e2_d;
+          y1_q <= y1_d;
+          y2_q <= y2_d;
+          p1_q <= p1_d;
+          p2_q <= p2_d;
+        end
       end
-    end
 
-    // angular factor CH[deta] - CS[dphi], never negative
-    logic signed [FactorW:0] factor;
-    logic [FactorW-1:0] factor_q;
-    logic [ProdW-1:0] prod2_q;
-    logic [EtaQW-1:0] deta2_q;
-    logic [PhiQW-1:0] dphi2_q;
+      // distances and the energy product
+      logic [  EtaQW:0] deta_up;
+      logic [EtaQW-1:0] deta_down;
+      logic [PhiQW-1:0] dphi_up;
+      logic [PhiQW-1:0] dphi_down;
+      logic [ProdW-1:0] prod_q;
+      logic [EtaQW-1:0] deta_q;
+      logic [PhiQW-1:0] dphi_q;
 
-    assign factor = $signed({1'b0, CoshTbl[deta_q]}) - (FactorW + 1)'(CosTbl[dphi_q]);
+      assign deta_up   = {1'b0, y1_q} - {1'b0, y2_q};
+      assign deta_down = y2_q - y1_q;
+      assign dphi_up   = p1_q - p2_q;
+      assign dphi_down = p2_q - p1_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        factor_q <= '0;
-        prod2_q  <= '0;
-        deta2_q  <= '0;
-        dphi2_q  <= '0;
-      end else begin
-        factor_q <= factor[FactorW-1:0];
-        prod2_q  <= prod_q;
-        deta2_q  <= deta_q;
-        dphi2_q  <= dphi_q;
+      // the short way round the phi ring is at most half of it
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          prod_q <= '0;
+          deta_q <= '0;
+          dphi_q <= '0;
+        end else begin
+          prod_q <= e1_q * e2_q;
+          deta_q <= deta_up[EtaQW] ? deta_down : deta_up[EtaQW-1:0];
+          dphi_q <= (dphi_up <= PhiQW'(128)) ? dphi_up : dphi_down;
+        end
       end
-    end
 
-    // product times factor in two halves, one 16x14 multiply per stage; the low
-    // half keeps only the bits above the division by 512
-    // verilator lint_off UNUSEDSIGNAL
-    // the bits below the division by 512 are dropped
-    logic [PartW-1:0] low;
-    // verilator lint_on UNUSEDSIGNAL
-    logic [PartW-M2Shift-1:0] low_q;
-    logic [HalfW-1:0] prod_high_q;
-    logic [FactorW-1:0] factor3_q;
-    logic [EtaQW-1:0] deta3_q;
-    logic [PhiQW-1:0] dphi3_q;
+      // angular factor CH[deta] - CS[dphi], never negative
+      logic signed [FactorW:0] factor;
+      logic [FactorW-1:0] factor_q;
+      logic [ProdW-1:0] prod2_q;
+      logic [EtaQW-1:0] deta2_q;
+      logic [PhiQW-1:0] dphi2_q;
 
-    assign low = prod2_q[HalfW-1:0] * factor_q;
+      assign factor = $signed({1'b0, CoshTbl[deta_q]}) - (FactorW + 1)'(CosTbl[dphi_q]);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        low_q <= '0;
-        prod_high_q <= '0;
-        factor3_q <= '0;
-        deta3_q <= '0;
-        dphi3_q <= '0;
-      end else begin
-        low_q <= low[PartW-1:M2Shift];
-        prod_high_q <= prod2_q[ProdW-1:HalfW];
-        factor3_q <= factor_q;
-        deta3_q <= deta2_q;
-        dphi3_q <= dphi2_q;
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          factor_q <= '0;
+          prod2_q  <= '0;
+          deta2_q  <= '0;
+          dphi2_q  <= '0;
+        end else begin
+          factor_q <= factor[FactorW-1:0];
+          prod2_q  <= prod_q;
+          deta2_q  <= deta_q;
+          dphi2_q  <= dphi_q;
+        end
       end
-    end
 
-    logic [PartW-M2Shift-1:0] low4_q;
-    logic [PartW-1:0] high_q;
-    logic [EtaQW-1:0] deta4_q;
-    logic [PhiQW-1:0] dphi4_q;
+      // product times factor in two halves, one 16x14 multiply per stage; the low
+      // half keeps only the bits above the division by 512
+      // verilator lint_off UNUSEDSIGNAL
+      // the bits below the division by 512 are dropped
+      logic [PartW-1:0] low;
+      // verilator lint_on UNUSEDSIGNAL
+      logic [PartW-M2Shift-1:0] low_q;
+      logic [HalfW-1:0] prod_high_q;
+      logic [FactorW-1:0] factor3_q;
+      logic [EtaQW-1:0] deta3_q;
+      logic [PhiQW-1:0] dphi3_q;
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        low4_q  <= '0;
-        high_q  <= '0;
-        deta4_q <= '0;
-        dphi4_q <= '0;
-      end else begin
-        low4_q  <= low_q;
-        high_q  <= prod_high_q * factor3_q;
-        deta4_q <= deta3_q;
-        dphi4_q <= dphi3_q;
+      assign low = prod2_q[HalfW-1:0] * factor_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          low_q <= '0;
+          prod_high_q <= '0;
+          factor3_q <= '0;
+          deta3_q <= '0;
+          dphi3_q <= '0;
+        end else begin
+          low_q <= low[PartW-1:M2Shift];
+          prod_high_q <= prod2_q[ProdW-1:HalfW];
+          factor3_q <= factor_q;
+          deta3_q <= deta2_q;
+          dphi3_q <= dphi2_q;
+        end
       end
+
+      logic [PartW-M2Shift-1:0] low4_q;
+      logic [PartW-1:0] high_q;
+      logic [EtaQW-1:0] deta4_q;
+      logic [PhiQW-1:0] dphi4_q;
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          low4_q  <= '0;
+          high_q  <= '0;
+          deta4_q <= '0;
+          dphi4_q <= '0;
+        end else begin
+          low4_q  <= low_q;
+          high_q  <= prod_high_q * factor3_q;
+          deta4_q <= deta3_q;
+          dphi4_q <= dphi3_q;
+        end
+      end
+
+      // M2 = floor(prod * factor / 512) = high * 128 + low[29:9], saturated to 32 bits
+      logic [PartW-1:0] upper;
+
+      assign upper = high_q + PartW'(low4_q[PartW-M2Shift-1:HalfW-M2Shift]);
+      assign lane_m2[l] = (|upper[PartW-1:M2W-HalfW+M2Shift]) ? '1 :
+          {upper[M2W-HalfW+M2Shift-1:0], low4_q[HalfW-M2Shift-1:0]};
+      assign lane_deta[l] = deta4_q;
+      assign lane_dphi[l] = dphi4_q;
+
+      `EUL_ASSERT(FactorPositive, !factor[FactorW])
+      `EUL_ASSERT(DphiRange, dphi_q <= PhiQW'(128))
+      `EUL_ASSERT(OneSlot, $onehot0(sel_q[l]) && $onehot0(wr_q[l]))
+    end else begin : g_unbuilt
+      assign sel_q[l]     = '0;
+      assign wr_q[l]      = '0;
+      assign lane_m2[l]   = '0;
+      assign lane_deta[l] = '0;
+      assign lane_dphi[l] = '0;
     end
-
-    // M2 = floor(prod * factor / 512) = high * 128 + low[29:9], saturated to 32 bits
-    logic [PartW-1:0] upper;
-
-    assign upper = high_q + PartW'(low4_q[PartW-M2Shift-1:HalfW-M2Shift]);
-    assign lane_m2[l] = (|upper[PartW-1:M2W-HalfW+M2Shift]) ? '1 :
-        {upper[M2W-HalfW+M2Shift-1:0], low4_q[HalfW-M2Shift-1:0]};
-    assign lane_deta[l] = deta4_q;
-    assign lane_dphi[l] = dphi4_q;
-
-    `EUL_ASSERT(FactorPositive, !factor[FactorW])
-    `EUL_ASSERT(DphiRange, dphi_q <= PhiQW'(128))
-    `EUL_ASSERT(OneSlot, $onehot0(sel_q[l]) && $onehot0(wr_q[l]))
   end
 
   // results of the first nine slots wait for the load; the last slot loads directly

@@ -207,6 +207,7 @@ package eul_gdl_pkg;
 
   // cycle after the strobe in which the pair lanes take their first slot
   localparam int unsigned PairStart = TEgSorted + 3;
+  localparam int unsigned PairLanes = 7;
 
   // pair kinematics of one crossing, shared by every engine
   localparam int unsigned NumLead = 4;

@@ -67,12 +67,16 @@ ifeq ($(UNIT),eul_cal)
 export CORE_UTILIZATION = 30
 endif
 
-# the same holds for the reduced runs of eul_sum and eul_muo, with 5,316 and
-# 3,588 pins and die perimeters of about 520 um and 350 um
+# the same holds for the reduced runs of eul_sum, eul_muo and eul_gdl_pair,
+# with 5,316, 3,588 and 4,039 pins and die perimeters of about 520 um,
+# 350 um and 390 um
 ifeq ($(UNIT),eul_sum)
 export CORE_UTILIZATION = 20
 endif
 ifeq ($(UNIT),eul_muo)
+export CORE_UTILIZATION = 30
+endif
+ifeq ($(UNIT),eul_gdl_pair)
 export CORE_UTILIZATION = 30
 endif
 
