@@ -560,6 +560,11 @@ unit, so their paths read somewhat optimistic.
      - ``NumBuiltLanes 3``
      - 23,888
      - lanes 3 to 6, so 27 of the 66 pairs are computed and held
+   * - ``eul_gdl``
+     - 312,270
+     - ``NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1``
+     - 57,990, or 36,430 read flat
+     - engines 2 to 15, algorithm units 8 to 63, pair lanes 1 to 6 (57 of the 66 pairs), and the table access of the engines not built
 
 The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
 which by design has no register of its own: the input ``lane_en_i`` through
@@ -609,12 +614,31 @@ cosh and cos tables, the two 16 x 14 multiplies and the M2 recombination,
 the worst stage of the full unit, in each lane built. Lane 0 also times the
 tag, so it is always built.
 
-The cell counts of the e/gamma sorter, ``eul_sum``, ``eul_muo`` and
-``eul_gdl_pair`` are from ``make synth-unit``, which runs the scripts of
-``make synth`` on one unit, whole or at the size of its ``PARAMS``, and
-prints its cells and flip-flops. With the default values, the units that
-have such parameters synthesize to the same cells and flip-flops as their
-RTL before the parameters were added, counted with the same scripts.
+``eul_gdl`` builds the first ``NumBuiltEngines`` condition engines, the
+first ``NumBuiltAlgos`` algorithm units and the first ``NumBuiltPairLanes``
+pair lanes. The condition and algorithm tables keep their full rows and
+their register files. The table access reads and writes the words of the
+engines built only, so a word of another engine reads zero. The reduced run
+in the table builds two engines, so ``pair_o`` still fans out to more than
+one engine, and the first algorithm row, whose eight units read copy 0 of
+the condition bits of both engines. Pair lane 0 computes 9 of the 66 pairs,
+and these cover all six pair classes.
+
+The flow reads a unit flat, so constants cross the module boundaries there.
+In ``eul_gdl`` this matters more than in the other units. With the hierarchy
+kept, each algorithm unit is built for all 128 conditions and each engine
+for all eight copies and all pairs. In the flat netlist an algorithm unit
+selects among the 16 conditions of the two engines built, each engine keeps
+one copy, and the pair-slot selects keep the 9 pairs built. The table gives
+both counts, the second from ``make synth-unit`` with ``FLAT=1``.
+
+The cell counts of the e/gamma sorter, ``eul_sum``, ``eul_muo``,
+``eul_gdl_pair`` and ``eul_gdl`` are from ``make synth-unit``, which runs
+the scripts of ``make synth`` on one unit, whole or at the size of its
+``PARAMS``, and prints its cells and flip-flops. With the default values,
+the units that have such parameters synthesize to the same cells and
+flip-flops as their RTL before the parameters were added, counted with the
+same scripts.
 
 .. list-table::
    :header-rows: 1
@@ -639,6 +663,11 @@ RTL before the parameters were added, counted with the same scripts.
      - 8,134
      - 56,007
      - 8,134
+   * - ``eul_gdl``
+     - 312,270
+     - 23,300
+     - 312,270
+     - 23,300
 
 The sizes are chosen and not yet run through the flow. The runs are::
 
@@ -646,6 +675,7 @@ The sizes are chosen and not yet run through the flow. The runs are::
    make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"
    make pnr UNIT=eul_muo RUN=eul_muo_reduced PARAMS="NumBuiltMuoLanes 2"
    make pnr UNIT=eul_gdl_pair RUN=eul_gdl_pair_reduced PARAMS="NumBuiltLanes 3"
+   make pnr UNIT=eul_gdl RUN=eul_gdl_reduced PARAMS="NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1"
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 7,201 and 5,786 pins, so ``syn/config.mk`` gives them core utilizations of
@@ -856,7 +886,8 @@ The sub-unit runs leave out most of ``eul_gdl``:
 
 In the sub-unit runs these connections are ports with the input and output
 delays of ``syn/constraints.sdc``, so the timing of ``eul_gdl`` as one unit
-is still open.
+is still open. The reduced run of ``eul_gdl`` under Reduced runs keeps them
+for two engines, eight algorithm units and one pair lane.
 
 Units not routed
 ----------------
@@ -899,7 +930,7 @@ they exist, are given above.
      - reduced, as under Reduced runs
      - after clock tree synthesis, full
    * - ``eul_gdl``
-     - reduced engine count, which needs a parameter for the number of engines built
+     - reduced, as under Reduced runs
      - none
 
 A full ``eul_lnk`` would keep the link-ready AND at its 76 terms, which the

@@ -3,7 +3,12 @@
 module eul_gdl
   import eul_pkg::*;
   import eul_gdl_pkg::*;
-(
+#(
+    // fewer engines, algorithms and pair lanes only for a reduced layout run
+    parameter int unsigned NumBuiltEngines   = NumEngines,
+    parameter int unsigned NumBuiltAlgos     = NumAlgos,
+    parameter int unsigned NumBuiltPairLanes = PairLanes
+) (
     input  logic               clk_i,
     input  logic               rst_ni,
     input  eg_list_t           eg_list_i,
@@ -50,6 +55,14 @@ module eul_gdl
 
   if (MuPairHold >= MuHold) begin : g_mu_pair_check
     $error("the pair unit takes its muons from the held lists");
+  end
+
+  if (NumBuiltEngines < 1 || NumBuiltEngines > NumEngines) begin : g_engines_check
+    $error("eul_gdl: NumBuiltEngines outside 1 to NumEngines");
+  end
+
+  if (NumBuiltAlgos < 1 || NumBuiltAlgos > NumAlgos) begin : g_algos_check
+    $error("eul_gdl: NumBuiltAlgos outside 1 to NumAlgos");
   end
 
   // held lists
@@ -159,12 +172,18 @@ module eul_gdl
       cond_sel_q <= '0;
       algo_sel_q <= '0;
     end else begin
-      for (int e = 0; e < NumEngines; e++) begin
+      for (int e = 0; e < NumBuiltEngines; e++) begin
         for (int j = 0; j < CondWords; j++) begin
           cond_sel_q[e][j] <= tbl_req_i.req && !acc_algo && (tbl_req_i.addr[9:6] == 4'(e)) &&
               (tbl_req_i.addr[2:0] == CondWordIdxW'(j));
         end
       end
+
+      // words of engines not built are neither read nor written
+      for (int e = NumBuiltEngines; e < NumEngines; e++) begin
+        cond_sel_q[e] <= '0;
+      end
+
       for (int a = 0; a < AlgosPerRow; a++) begin
         for (int j = 0; j < AlgoWords; j++) begin
           algo_sel_q[a][j] <= tbl_req_i.req && acc_algo && (tbl_req_i.addr[4:2] == 3'(a)) &&
@@ -347,7 +366,9 @@ module eul_gdl
   pair_set_t pair;
   tag_t pair_tag;
 
-  eul_gdl_pair u_pair (
+  eul_gdl_pair #(
+      .NumBuiltLanes(NumBuiltPairLanes)
+  ) u_pair (
       .clk_i     (clk_i),
       .rst_ni    (rst_ni),
       .eg_list_i (eg_list_i),
@@ -371,21 +392,25 @@ module eul_gdl
   end
 
   for (genvar e = 0; e < NumEngines; e++) begin : g_eng
-    eul_gdl_eng #(
-        .Copies(AlgoGroups)
-    ) u_eng (
-        .clk_i       (clk_i),
-        .rst_ni      (rst_ni),
-        .word_valid_i(cond_valid),
-        .word_row_i  (cond_row),
-        .word_i      (cond_data[CondStoreW*e+:CondStoreW]),
-        .eg_i        (tvec_q.eg),
-        .jet_i       (tvec_q.jet),
-        .mu_i        (tvec_q.mu),
-        .sum_bits_i  (tvec_q.sums.bits),
-        .pair_i      (pair),
-        .cond_o      (eng_cond_out[e])
-    );
+    if (e < NumBuiltEngines) begin : g_built
+      eul_gdl_eng #(
+          .Copies(AlgoGroups)
+      ) u_eng (
+          .clk_i       (clk_i),
+          .rst_ni      (rst_ni),
+          .word_valid_i(cond_valid),
+          .word_row_i  (cond_row),
+          .word_i      (cond_data[CondStoreW*e+:CondStoreW]),
+          .eg_i        (tvec_q.eg),
+          .jet_i       (tvec_q.jet),
+          .mu_i        (tvec_q.mu),
+          .sum_bits_i  (tvec_q.sums.bits),
+          .pair_i      (pair),
+          .cond_o      (eng_cond_out[e])
+      );
+    end else begin : g_unbuilt
+      assign eng_cond_out[e] = '0;
+    end
   end
 
   // crossing of the algorithm steps, with its controls copied near their users
@@ -434,20 +459,25 @@ module eul_gdl
     localparam int unsigned Group = a / AlgosPerRow;
     localparam int unsigned Slot = a % AlgosPerRow;
 
-    eul_gdl_algo u_algo (
-        .clk_i     (clk_i),
-        .rst_ni    (rst_ni),
-        .cfg_load_i(load_q[a]),
-        .cfg_i     (algo_unpack(algo_data[AlgoStoreW*Slot+:AlgoStoreW])),
-        .select_i  (select_q[Group]),
-        .cond_i    (eng_cond[Group]),
-        .lookup_i  (lookup_q[Group]),
-        .trig_en_i (trig_en_q[Group]),
-        .scale_i   (scale_q[a]),
-        .ps_clear_i(ps_clear_q[a]),
-        .pre_o     (algo_pre[a]),
-        .pass_o    (algo_pass[a])
-    );
+    if (a < NumBuiltAlgos) begin : g_built
+      eul_gdl_algo u_algo (
+          .clk_i     (clk_i),
+          .rst_ni    (rst_ni),
+          .cfg_load_i(load_q[a]),
+          .cfg_i     (algo_unpack(algo_data[AlgoStoreW*Slot+:AlgoStoreW])),
+          .select_i  (select_q[Group]),
+          .cond_i    (eng_cond[Group]),
+          .lookup_i  (lookup_q[Group]),
+          .trig_en_i (trig_en_q[Group]),
+          .scale_i   (scale_q[a]),
+          .ps_clear_i(ps_clear_q[a]),
+          .pre_o     (algo_pre[a]),
+          .pass_o    (algo_pass[a])
+      );
+    end else begin : g_unbuilt
+      assign algo_pre[a]  = 1'b0;
+      assign algo_pass[a] = 1'b0;
+    end
   end
 
   // mask, final OR and result; the mask of the crossing is held until the next one scales
