@@ -22,13 +22,14 @@ Targets not yet met or not yet measured
   ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc`` and the jet sorter meet
   it in runs with fewer columns, blocks, lanes or list entries than the full
   unit, which leave out the area, wire length and buffer trees of the rest.
-  The worst path of the reduced ``eul_lnk`` (+233.5 ps, ``lane_en_i`` through
-  the link-ready AND) will lose about one gate level in the full unit, whose
-  AND has 76 terms instead of 16. ``eul_gdl`` was run by its pair unit and
-  one condition engine, which meet setup with +680.5 ps and +856.8 ps and
-  leave out the tables, the algorithm units, 15 engines and the wiring
-  between them. The e/gamma sorter has not been through the flow, because
-  even its six-output shape (45,615 cells) did not fit the time available.
+  The worst path of the reduced ``eul_lnk`` (+233.5 ps, ``lane_en_i``
+  through the link-ready AND) already passes all 76 enable bits through the
+  AND, and only the lock registers of the lanes not built are left out.
+  ``eul_gdl`` was run by its pair unit and one condition engine, which meet
+  setup with +680.5 ps and +856.8 ps and leave out the tables, the algorithm
+  units, 15 engines and the wiring between them. The e/gamma sorter has not
+  been through the flow, because even its six-output shape (45,615 cells)
+  did not fit the time available.
 * Only ``eul_tcs``, ``eul_daq``, the muon-shaped ``eul_srt`` and the
   algorithm unit of ``eul_gdl`` are routed clean at both corners (``make pnr-report``, ``doc/timing.rst``). The other
   units have not been run with the current hold settings, and their hold

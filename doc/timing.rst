@@ -519,7 +519,7 @@ unit, so their paths read somewhat optimistic.
      - 87,155
      - ``NumBuiltLanes 16``
      - 24,141
-     - lanes 16 to 75 and the second timebase copy, so the first copy drives 16 lanes instead of 38 and the link-ready AND has 16 lane terms instead of 76
+     - lanes 16 to 75 and the second timebase copy, so the first copy drives 16 lanes instead of 38, and the lock registers of 60 of the 76 terms of the link-ready AND
    * - ``eul_cal``
      - 56,182 with 16 of 64 columns
      - ``NumBuiltCols 4``
@@ -569,10 +569,24 @@ unit, so their paths read somewhat optimistic.
 The worst setup path of the reduced ``eul_lnk`` is the link-ready output,
 which by design has no register of its own: the input ``lane_en_i`` through
 the AND over the lanes to ``ready_o``, with the 750 ps input and output
-delays of the constraints. With 76 lane terms in place of 16 the AND gains
-about one gate level, so this path is the one to watch in a full run. The
-next worst path (+644.7 ps) runs from the timebase phase through the
+delays of the constraints. The AND keeps all 76 lane terms in the reduced
+run. A lane not built reads its lock as zero, so its term is the inverted
+enable alone, and every bit of ``lane_en_i`` still passes through the full
+AND. In the netlist of
+``make synth-unit UNIT=eul_lnk PARAMS="NumBuiltLanes 16"`` the fan-in of
+``ready_o`` holds all 76 enable bits, the lock registers of lanes 0 to 15,
+the alignment register and the crossing input. Only the lock registers of
+the other 60 lanes are left out. Their paths start at the clock edge, while
+the enables arrive 750 ps into the cycle, so the worst path of the reduced
+run is the enable path of the full unit. In the netlists of the full unit
+and of this size alike, the longest path from an enable bit to ``ready_o``
+passes through four cells. A stand-in lock register in a lane not built
+would need a lock source that such a lane does not have, so none is added.
+The next worst path (+644.7 ps) runs from the timebase phase through the
 bad-phase select and the lane's take-part flag to the payload register.
+
+The counts of ``eul_lnk`` in the table are from before ``make synth-unit``,
+which gives 80,475 cells for the full unit and 17,773 for this size.
 
 The jet sorter is reduced through its own ``NumOut`` parameter instead, with
 6 list entries in place of 12, so its output port is narrower too. Its row
@@ -933,7 +947,5 @@ they exist, are given above.
      - reduced, as under Reduced runs
      - none
 
-A full ``eul_lnk`` would keep the link-ready AND at its 76 terms, which the
-reduced run cuts to 16. The wiring between the pair unit, the engines and
-the algorithm units of ``eul_gdl`` is only timed in a run of ``eul_gdl``
-itself.
+The wiring between the pair unit, the engines and the algorithm units of
+``eul_gdl`` is only timed in a run of ``eul_gdl`` itself.
