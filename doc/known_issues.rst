@@ -207,17 +207,19 @@ Sign-off runs
   row-stream rules at the inputs of ``eul_muo``. Those rules are asserted in
   every top-level simulation but are not proved for ``eul_lnk`` and
   ``eul_jet``, which make the streams.
-* Only seven units are hierarchical blocks in the ``make mutants`` build.
-  ``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet`` and ``eul_srt`` are
-  compiled with the top, because Verilator 5.052 never calls the library of
-  a hierarchical block that has parameters, so a mutant in one of them
-  verilates the top again. ``make test`` builds ``eul_top`` flat with
-  coverage, and the two builds are compared only through the base tests,
-  which the unmutated hierarchical build must pass before any mutant is
-  judged. The runner ignores the ``profile_data`` lines of a block wrapper
-  when it compares the block's interface with the base build's, because
-  they change with every change to the block and only scheduling over
-  several threads reads them.
+* The ``make mutants`` build makes every unit a hierarchical block, and
+  each instance of a unit with parameters is wrapped in a generated module
+  without parameters, because Verilator 5.052 never calls the library of a
+  hierarchical block that has parameters. The wrappers take their port types
+  from slang and their parameter lists from ``eul_top``, and their build is
+  checked only by the base tests, which the unmutated build must pass before
+  any mutant is judged. The wrapper adds its module name to the scope of
+  every assertion message of the unit (``eul_top.eul_top.u_daq.eul_daq_block.u_daq``).
+  ``make test`` builds ``eul_top`` flat with coverage, and the two builds are
+  compared only through those base tests. The runner ignores the
+  ``profile_data`` lines of a block's Verilator wrapper when it compares the
+  block's interface with the base build's, because they change with every
+  change to the block and only scheduling over several threads reads them.
 * ``make test`` runs the regression list only on the build with coverage
   (``build/coverage/Vtb``). The build without coverage (``make harness``)
   is not run in CI, and the two differ in ``--coverage-line

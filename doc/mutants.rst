@@ -146,25 +146,52 @@ Top-level builds
 ----------------
 
 The base build of the top-level testbench is a hierarchical Verilator build
-of ``eul_top``. Seven units are hierarchical blocks, each verilated and
-compiled into a library of its own: ``eul_sum``, ``eul_muo``, ``eul_trk``,
-``eul_gdl``, ``eul_tcs``, ``eul_daq`` and ``eul_csr``. The five units with
-parameters (``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet`` and
-``eul_srt``) are verilated with the top. Verilator 5.052 compiles a
-hierarchical block with parameters into the top as well and never calls its
-library, so making them blocks would only add builds. The compiler runs
-through ``ccache`` (cache in ``build/ccache``).
+of ``eul_top`` in which every unit is a hierarchical block, verilated and
+compiled into a library of its own. Verilator 5.052 gives a block with
+parameters a library that the top never calls and compiles the unit into the
+top instead. The runner therefore wraps each instance of a unit with
+parameters in a generated module without parameters, and the wrapper is the
+block. The wrappers are written to ``build/mutants/blocks/`` with a copy of
+``eul_top`` whose instances name them and a file list that takes that copy
+in place of ``rtl/eul_top.sv``. Nothing in ``rtl/`` is changed.
+
+.. list-table::
+   :header-rows: 1
+   :widths: 35 65
+
+   * - Unit
+     - Block
+   * - ``eul_trk``, ``eul_tcs``, ``eul_csr``
+     - the unit itself, which has no parameters
+   * - ``eul_lnk``, ``eul_cal``, ``eul_egc``, ``eul_jet``, ``eul_sum``,
+       ``eul_muo``, ``eul_gdl``, ``eul_daq``
+     - ``eul_<unit>_block`` (for example ``eul_daq_block``), which
+       instantiates the unit with its default parameters
+   * - ``eul_srt``
+     - ``eul_srt_eg_block``, ``eul_srt_jet_block`` and
+       ``eul_srt_mu_block``, one for each instance, each with the parameter
+       list of its instance in ``eul_top``
+
+A wrapper has the ports of its instance, with the types that slang
+elaborates for them, so the packed structures of ``eul_pkg`` stay as they
+are. It keeps the instance name, and the parameter list of ``eul_top`` is
+copied into it word for word, so Verilator elaborates every unit as
+``rtl/eul_top.sv`` does. After the base build the runner prints the number of blocks and
+any block whose library the top does not call. The compiler runs through
+``ccache`` (cache in ``build/ccache``).
 
 A mutant rebuilds only the part that holds its file and links the rest from
 the base build:
 
-* A file of a block unit is verilated again with the block's own arguments
-  from the base build and compiled into a new library of that block. The
+* A file of a unit is verilated again with the arguments of each block of
+  that unit from the base build and compiled into a new library of the
+  block. A file of a sub-module (``eul_sum_ht.sv``) rebuilds the block of
+  its unit, and a file of ``eul_srt`` rebuilds all three of its blocks. The
   testbench, the top and every other block come from the base build.
-* A file of a unit in the top takes the top again, verilated against the
-  base build's wrappers of every block. The compiler cache serves every
-  object whose generated C++ did not change, and every block library comes
-  from the base build.
+* If the top does not call the library of a block, a mutant of that unit
+  takes the top again, verilated against the base build's wrappers of every
+  block. The compiler cache serves every object whose generated C++ did not
+  change, and every block library comes from the base build.
 
 The top's objects are linked one by one and never through the archive that
 Verilator merges them into, because that archive holds a copy of every
@@ -242,7 +269,7 @@ killed, equivalent, survived and waived mutants and of any other outcome.
 ``make mutants`` fails if a mutant survives that is not waived, if any row
 ends in another outcome (build error, time-out, line gone, failed proof, not
 run), or if more than two rows are waived. It needs ``verilator``,
-``ccache``, ``g++``, ``make``, ``eqy``, ``sby``, ``yosys-smtbmc``,
+``slang``, ``ccache``, ``g++``, ``make``, ``eqy``, ``sby``, ``yosys-smtbmc``,
 ``yosys-abc``, ``bitwuzla`` and ``yices-smt2`` on the path.
 
 .. list-table::
@@ -253,6 +280,9 @@ run), or if more than two rows are waived. It needs ``verilator``,
      - Contents
    * - ``build/mutants/source/rtl/``
      - the snapshot of ``rtl/`` that every copy is taken from
+   * - ``build/mutants/blocks/``
+     - the block wrappers, the copy of ``eul_top`` that names them and its
+       file list, written by the runner from the snapshot
    * - ``build/mutants/base/<kind>/``
      - the unmutated copy, its build and its test logs
    * - ``build/mutants/<id>/run.log``

@@ -9,6 +9,7 @@ unmutated copy is never a kill.
 import argparse
 import glob
 import hashlib
+import json
 import os
 import re
 import shutil
@@ -27,15 +28,21 @@ LINKED = ("dv", "include", "syn", "Makefile")
 # every copy of rtl/ is taken from one snapshot, made when the run starts
 SOURCE = ROOT
 
+# the wrappers and the top that name them, made from the snapshot, and the unit of each block
+BLOCKS = os.path.join(ROOT, "build", "mutants", "blocks")
+BLOCK_UNITS = {}
+
 # the units, as labelled in rtl/eul.f
 UNITS = ["eul_lnk", "eul_cal", "eul_egc", "eul_jet", "eul_sum", "eul_muo",
          "eul_srt", "eul_trk", "eul_gdl", "eul_tcs", "eul_daq", "eul_csr"]
 
 # The harness verilates each of these units as a hierarchical block of its own, so a mutant
 # rebuilds its block only and links the base build's libraries for the rest. Verilator 5.052
-# compiles a block with parameters into the top instead of calling its library, so the other
-# units are verilated with the top, and a mutant in one of them rebuilds the top.
-HIER_UNITS = ["eul_sum", "eul_muo", "eul_trk", "eul_gdl", "eul_tcs", "eul_daq", "eul_csr"]
+# gives a block with parameters a library that the top never calls and compiles the unit into
+# the top instead, so each instance of a unit with parameters is wrapped in a generated module
+# without parameters, and that wrapper is the block (see write_blocks).
+HIER_UNITS = ["eul_lnk", "eul_cal", "eul_egc", "eul_jet", "eul_sum", "eul_muo", "eul_srt", "eul_trk",
+              "eul_gdl", "eul_tcs", "eul_daq", "eul_csr"]
 VERILATE = ["verilator", "--cc", "--build", "--hierarchical", "--no-timing", "--assert",
             "--x-assign", "unique", "--x-initial", "unique", "-Wno-fatal", "-Wno-lint", "-Wno-style",
             "--top-module", "eul_top", "--prefix", "Vdut", "-Mdir", "obj"]
@@ -176,11 +183,92 @@ class Harness:
             return self.objects
 
 
+def write_blocks(directory):
+    """parameterless wrappers of the unit instances of eul_top that have parameters, a copy of
+    eul_top whose instances name them, and a file list with that copy in place of eul_top
+
+    A wrapper has the ports of its instance, typed as slang elaborates them, and passes on the
+    parameter list of the instance in eul_top word for word, so Verilator elaborates the same
+    unit as in rtl/. Returns the unit of every block.
+    """
+    if os.path.exists(directory):
+        shutil.rmtree(directory)
+    os.makedirs(directory)
+    ast_file = os.path.join(directory, "ast.json")
+    with open(os.path.join(directory, "slang.log"), "w") as log:
+        code = subprocess.run(["slang", "-q", "-f", "rtl/eul.f", "--top", "eul_top", "--ast-json", ast_file],
+                              cwd=SOURCE, stdout=log, stderr=subprocess.STDOUT).returncode
+    if code != 0:
+        raise RuntimeError("slang failed on the snapshot, see %s" % os.path.join(directory, "slang.log"))
+    design = json.load(open(ast_file))["design"]
+    os.remove(ast_file)
+    top = next((m for m in design["members"] if m.get("kind") == "Instance" and m["name"] == "eul_top"), None)
+    if top is None:
+        raise RuntimeError("no eul_top in the AST of the snapshot")
+    instances = [m for m in top["body"]["members"] if m.get("kind") == "Instance"]
+
+    top_text = open(os.path.join(SOURCE, "rtl", "eul_top.sv")).read()
+    imports = "".join("  import %s::*;\n" % p for p in re.findall(r"^\s*import\s+(\w+)::\*\s*;",
+                                                                  strip_comments(top_text), re.M))
+    units, wrappers = {}, []
+    for instance in instances:
+        unit = instance["body"]["name"]
+        if unit not in HIER_UNITS:
+            continue
+        members = instance["body"]["members"]
+        if not any(m.get("kind") == "Parameter" and not m.get("isLocal") for m in members):
+            units[unit] = unit
+            continue
+
+        # ports with the package types of the AST
+        block = "eul_%s_block" % re.sub(r"^u_", "", instance["name"])
+        ports = []
+        for member in members:
+            if member.get("kind") != "Port":
+                continue
+            kind = re.sub(r"^\d+ ", "", member["type"])
+            if not re.fullmatch(r"(\w+::\w+|logic|bit)( signed)?(\[\d+:\d+\])*", kind):
+                raise RuntimeError("port %s of %s has the type %s, which has no name outside the unit"
+                                   % (member["name"], instance["name"], kind))
+            direction = {"In": "input", "Out": "output", "InOut": "inout"}[member["direction"]]
+            ports.append("    %-6s %s %s" % (direction, kind, member["name"]))
+
+        # the instance in eul_top names the wrapper, which takes its parameter list
+        pattern = re.compile(r"^(\s*)%s\s*(#\s*\([^;]*?\)\s*)?(%s\s*\()" % (unit, instance["name"]), re.M | re.S)
+        found = pattern.findall(top_text)
+        if len(found) != 1:
+            raise RuntimeError("instance %s found %d times in eul_top.sv" % (instance["name"], len(found)))
+        top_text = pattern.sub(lambda m: "%s%s %s" % (m.group(1), block, m.group(3)), top_text)
+        params = found[0][1].strip()
+        wrappers.append("module %s\n%s(\n%s\n);\n\n  %s %s%s (.*);\n\nendmodule\n" % (
+            block, imports, ",\n".join(ports), unit, params + " " if params else "", instance["name"]))
+        units[block] = unit
+
+    missing = set(HIER_UNITS) - set(units.values())
+    if missing:
+        raise RuntimeError("no instance of %s in eul_top" % ", ".join(sorted(missing)))
+    with open(os.path.join(directory, "eul_blocks.sv"), "w") as f:
+        f.write("// written by dv/mutants/run.py\n\n" + "\n".join(wrappers))
+    with open(os.path.join(directory, "eul_top.sv"), "w") as f:
+        f.write(top_text)
+    with open(os.path.join(directory, "eul.f"), "w") as f:
+        for line in open(os.path.join(SOURCE, "rtl", "eul.f")):
+            if line.strip() == "rtl/eul_top.sv":
+                line = "blocks/eul_blocks.sv\nblocks/eul_top.sv\n"
+            f.write(line)
+    return units
+
+
 def write_hier_config(workdir):
+    """the blocks, their wrappers and the top that names them, in the build's own folder"""
+    target = os.path.join(workdir, "blocks")
+    if os.path.exists(target):
+        shutil.rmtree(target)
+    shutil.copytree(BLOCKS, target)
     with open(os.path.join(workdir, "hier.vlt"), "w") as f:
         f.write("`verilator_config\n")
-        for unit in HIER_UNITS:
-            f.write('hier_block -module "%s"\n' % unit)
+        for block in BLOCK_UNITS:
+            f.write('hier_block -module "%s"\n' % block)
 
 
 def link_harness(args, harness, workdir, log, libraries, top_dir=None):
@@ -220,7 +308,7 @@ def build_harness(args, harness, workdir, log, jobs):
     """the whole hierarchical build; the base build links it as every mutant does"""
     env = cache_env(args, workdir)
     write_hier_config(workdir)
-    cmd = VERILATE + ["-j", str(jobs), "hier.vlt", "-f", "rtl/eul.f"]
+    cmd = VERILATE + ["-j", str(jobs), "hier.vlt", "-f", "blocks/eul.f"]
     code = run(cmd, workdir, log, args.build_timeout, env)
     if code is None:
         return "build time-out"
@@ -252,8 +340,14 @@ def hier_blocks(workdir):
     for line in open(args_file):
         found = re.match(r"--hierarchical-block (\w+),(\w+)", line.strip())
         if found:
-            blocks.setdefault(found.group(1), []).append(found.group(2))
+            blocks.setdefault(BLOCK_UNITS.get(found.group(1), found.group(1)), []).append(found.group(2))
     return blocks
+
+
+def called_blocks(obj, blocks):
+    """the blocks whose library the top's generated code calls"""
+    top_code = "".join(open(f, errors="replace").read() for f in glob.glob(os.path.join(obj, "Vdut*.cpp")))
+    return [b for b in blocks if "%s_protectlib_create" % b in top_code]
 
 
 def block_library(workdir, block):
@@ -344,8 +438,7 @@ def build_harness_mutant(args, harness, row, workdir, log, jobs):
     if blocks is None:
         note(log, "%s is not inside one unit, so the whole harness is built" % row["file"])
         return build_harness(args, harness, workdir, log, jobs)
-    top_code = "".join(open(f, errors="replace").read() for f in glob.glob(os.path.join(base_obj, "Vdut*.cpp")))
-    called = [b for b in blocks if "%s_protectlib_create" % b in top_code]
+    called = called_blocks(base_obj, blocks)
     in_top = not blocks or len(called) < len(blocks)
     env = cache_env(args, workdir)
     write_hier_config(workdir)
@@ -592,6 +685,11 @@ def base_build(args, harness, kind, errors):
         error = build_unit(args, kind, workdir, os.path.join(workdir, "build.log"), args.jobs)
     errors[kind] = error
     say("base %-9s build %s (%.0f s)" % (kind, error or "ok", time.time() - start))
+    if kind == "harness" and not error:
+        blocks = [b for bs in hier_blocks(workdir).values() for b in bs]
+        inlined = sorted(set(blocks) - set(called_blocks(os.path.join(workdir, "obj"), blocks)))
+        say("base harness  %d blocks, %s" % (len(blocks), "the top calls every library" if not inlined else
+                                               "compiled into the top instead of called: " + ", ".join(inlined)))
 
 
 def base_test(args, test, errors, results):
@@ -652,7 +750,7 @@ def main():
     args.out = os.path.abspath(args.out)
     args.cache = os.path.abspath(args.cache)
 
-    for tool in ("verilator", "ccache", "g++", "make", "eqy", "sby", "yosys-smtbmc", "yosys-abc",
+    for tool in ("verilator", "slang", "ccache", "g++", "make", "eqy", "sby", "yosys-smtbmc", "yosys-abc",
                  "bitwuzla", "yices-smt2"):
         if not shutil.which(tool):
             sys.exit("mutants: %s is not on PATH" % tool)
@@ -669,11 +767,16 @@ def main():
         if not re.fullmatch(r"[a-z_0-9]+/\d+", row["test"]):
             sys.exit("mutants: %s names no test" % row["id"])
     os.makedirs(args.out, exist_ok=True)
-    global SOURCE
+    global SOURCE, BLOCKS
     SOURCE = os.path.join(args.out, "source")
     if os.path.exists(SOURCE):
         shutil.rmtree(SOURCE)
     shutil.copytree(os.path.join(ROOT, "rtl"), os.path.join(SOURCE, "rtl"))
+    BLOCKS = os.path.join(args.out, "blocks")
+    try:
+        BLOCK_UNITS.update(write_blocks(BLOCKS))
+    except RuntimeError as error:
+        sys.exit("mutants: %s" % error)
     harness = Harness(args)
 
     start = time.time()
