@@ -186,8 +186,10 @@ the base build:
 * A file of a unit is verilated again with the arguments of each block of
   that unit from the base build and compiled into a new library of the
   block. A file of a sub-module (``eul_sum_ht.sv``) rebuilds the block of
-  its unit, and a file of ``eul_srt`` rebuilds all three of its blocks. The
-  testbench, the top and every other block come from the base build.
+  its unit. A file of ``eul_srt`` is verilated again for all three of its
+  blocks, and a block whose generated C++ equals the base build's is not
+  compiled again. The testbench, the top and every other block come from
+  the base build.
 * If the top does not call the library of a block, a mutant of that unit
   takes the top again, verilated against the base build's wrappers of every
   block. The compiler cache serves every object whose generated C++ did not
@@ -392,6 +394,15 @@ the base case at the fourth step, because the same task at depth 3 passed
 its base case in 7 s. A top-level mutant took 8 to 76 s (50 to 73 s for a
 unit in the top) and a unit testbench mutant 41 to 151 s, where ``m10``,
 ``m12`` and ``m27`` now run on the ``eul_lnk`` testbench.
+
+After every unit became a hierarchical block, ``dv/mutants/run.py --jobs
+2``, the command of ``make mutants``, was run on the development machine
+with an empty compiler cache while layout runs used its other cores. It
+ended with the same results as the table below (26 killed, 3 equivalent, 0
+survived, 1 waived) in 1,789 s of wall time. The cold base build of the
+top-level harness took 451 s. Each of the 17 top-level mutants rebuilt only
+the block of its unit and took 6 to 27 s, and the proofs of ``m16``,
+``m09`` and ``m33`` took 189 s, 1,075 s and 625 s.
 
 .. list-table::
    :header-rows: 1
