@@ -6,7 +6,7 @@ depth 4
 smtbmc bitwuzla
 
 [script]
-read_slang -DSYNTHESIS eul_pkg.sv eul_ram_1r1w.sv eul_cal_tbl.sv swap_cal_copy.sv --top swap_cal_copy
+read_slang -DSYNTHESIS eul_pkg.sv eul_ram_1r1w.sv eul_cal_tbl.sv swap_schedule.sv swap_cal_copy.sv --top swap_cal_copy
 prep -top swap_cal_copy
 memory_map
 opt -fast
@@ -16,4 +16,5 @@ rtl/eul_assert.svh
 rtl/eul_pkg.sv
 rtl/eul_ram_1r1w.sv
 rtl/eul_cal_tbl.sv
+dv/formal/swap_schedule.sv
 dv/formal/swap_cal_copy.sv

@@ -62,8 +62,6 @@ module swap_cal_copy
     return row[32*place.slot[2:0]+:32];
   endfunction
 
-  logic init_q = 1'b1;
-
   tbl_req_t tbl_req;
   tbl_rsp_t tbl_rsp;
   logic copy_done;
@@ -71,52 +69,61 @@ module swap_cal_copy
   logic [TblRowW-1:0] mask;
   logic [1:0][TblRowW-1:0] pu;
 
-  // rows of a crossing on consecutive cycles with the bank of its row 0, the
-  // pile-up reads four cycles behind the mask reads, as in eul_cal
-  logic active_q;
+  // the pile-up reads four cycles behind the mask reads, as in eul_cal
   logic [PuLag:0] lag_valid_q;
   logic [PuLag:0][3:0] lag_row_q;
   logic [PuLag:0] lag_bank_q;
-  logic row_bank_q;
+
+  // rows of a crossing, swaps and copies, and the held access
+  logic init;
+  logic active;
   logic row_bank;
-  logic prev_valid_q;
-  logic [3:0] prev_row_q;
-
-  assign row_bank = (row_valid_i && row_i == '0) ? active_q : row_bank_q;
-
-  // a swap flips the active bank while no table access is under way, and the
-  // copy comes once no read of the old bank is left, from eul_csr
-  logic pend_q;
+  logic crossing_bank;
+  logic prev_valid;
+  logic [3:0] prev_row;
+  logic pend;
+  logic copied;
+  logic [3:0] old_gap;
   logic old_read;
-  logic copied_q;
-  logic [3:0] old_gap_q;
   logic req_q;
   logic ack_q;
   tbl_req_t req_held_q;
 
+  swap_schedule #(
+      .RowW      (4),
+      .Rows      (NumRows),
+      .GapW      (4),
+      .OldBankGap(OldBankGap)
+  ) u_schedule (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .row_valid_i    (row_valid_i),
+      .row_i          (row_i),
+      .swap_i         (swap_i),
+      .copy_i         (copy_i),
+      .access_busy_i  (req_i || req_q),
+      .clear_done_i   (clear_done),
+      .copy_done_i    (copy_done),
+      .old_read_i     (old_read),
+      .init_o         (init),
+      .active_o       (active),
+      .row_bank_o     (row_bank),
+      .crossing_bank_o(crossing_bank),
+      .prev_valid_o   (prev_valid),
+      .prev_row_o     (prev_row),
+      .pend_o         (pend),
+      .copied_o       (copied),
+      .old_gap_o      (old_gap)
+  );
+
   always @(posedge clk_i) begin
-    init_q <= 1'b0;
-    if (init_q) begin
-      assume (!rst_ni);
-    end
     assume (word_valid(watch_i) && 32'(eq_row_i) < NumRows);
-    if (!init_q) begin
+    if (!init) begin
       assume (watch_i == $past(watch_i) && eq_row_i == $past(eq_row_i));
     end
-    if (!init_q && rst_ni) begin
-      if (prev_valid_q && prev_row_q != LastRow) begin
-        assume (row_valid_i && row_i == prev_row_q + 1'b1);
-      end else if (row_valid_i) begin
-        assume (row_i == '0);
-      end
-      if (swap_i) begin
-        assume (!pend_q && !req_i && !req_q && clear_done);
-      end
-      if (copy_i) begin
-        assume (pend_q && !copied_q && old_gap_q >= 4'(OldBankGap) && !old_read);
-      end
+    if (!init && rst_ni) begin
       if (req_i) begin
-        assume (!pend_q && word_valid(addr_i));
+        assume (!pend && word_valid(addr_i));
       end
       if ($past(rst_ni) && req_q && !ack_q) begin
         assume (req_i && we_i == req_held_q.we && addr_i == req_held_q.addr &&
@@ -130,7 +137,7 @@ module swap_cal_copy
 
   always_comb begin
     tbl_req.req   = req_i;
-    tbl_req.bank  = !active_q;
+    tbl_req.bank  = !active;
     tbl_req.we    = we_i;
     tbl_req.addr  = addr_i;
     tbl_req.wdata = wdata_i;
@@ -167,21 +174,14 @@ module swap_cal_copy
 
   assign watch = place_of(watch_i);
   assign wvalue = watch.pu ? {16'h0000, req_held_q.wdata[15:0]} : req_held_q.wdata;
-  assign old_read = (row_valid_i && row_bank != active_q) ||
-      (|(lag_valid_q & (lag_bank_q ^ {(PuLag + 1) {active_q}})));
+  assign old_read = (row_valid_i && row_bank != active) ||
+      (|(lag_valid_q & (lag_bank_q ^ {(PuLag + 1) {active}})));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
       lag_valid_q <= '0;
       lag_row_q <= '0;
       lag_bank_q <= '0;
-      row_bank_q <= 1'b0;
-      prev_valid_q <= 1'b0;
-      prev_row_q <= '0;
-      pend_q <= 1'b0;
-      copied_q <= 1'b0;
-      old_gap_q <= '0;
       req_q <= 1'b0;
       ack_q <= 1'b0;
       req_held_q <= '0;
@@ -193,39 +193,19 @@ module swap_cal_copy
       copying_q <= 1'b0;
       copied_row_q <= '0;
     end else begin
-      active_q <= active_q ^ swap_i;
       lag_valid_q <= {lag_valid_q[PuLag-1:0], row_valid_i};
       lag_row_q <= {lag_row_q[PuLag-1:0], row_i};
       lag_bank_q <= {lag_bank_q[PuLag-1:0], row_bank};
-      if (row_valid_i) begin
-        row_bank_q <= row_bank;
-      end
-      prev_valid_q <= row_valid_i;
-      prev_row_q   <= row_i;
-      if (swap_i) begin
-        pend_q   <= 1'b1;
-        copied_q <= 1'b0;
-      end else if (copy_done) begin
-        pend_q <= 1'b0;
-      end
-      if (copy_i) begin
-        copied_q <= 1'b1;
-      end
-      if (old_read) begin
-        old_gap_q <= '0;
-      end else if (old_gap_q != '1) begin
-        old_gap_q <= old_gap_q + 1'b1;
-      end
       req_q <= req_i;
       ack_q <= tbl_rsp.ack;
       req_held_q <= tbl_req;
 
       // writes land at their ack, and the copy gives the shadow the active word
       if (req_i && tbl_rsp.ack && we_i && addr_i == watch_i) begin
-        value_q[!active_q] <= watch.pu ? {16'h0000, wdata_i[15:0]} : wdata_i;
+        value_q[!active] <= watch.pu ? {16'h0000, wdata_i[15:0]} : wdata_i;
       end
       if (copy_done) begin
-        value_q[!active_q] <= value_q[active_q];
+        value_q[!active] <= value_q[active];
       end
 
       mask_seen_q <= clear_done && row_valid_i && !watch.pu && row_i == watch.row;
@@ -272,7 +252,7 @@ module swap_cal_copy
   end
 
   always @(posedge clk_i) begin
-    if (!init_q && rst_ni && $past(rst_ni)) begin
+    if (!init && rst_ni && $past(rst_ni)) begin
       // once the copy is done the shadow bank equals the active bank
       if (copy_done) begin
         assert (&equal_rows);
@@ -293,8 +273,8 @@ module swap_cal_copy
       // unit state behind the checks
       if (u_tbl.clear_done_o) begin
         if (copying_q && watch_copied) begin
-          assert (stored[!active_q] == value_q[active_q]);
-          assert (stored[active_q] == value_q[active_q]);
+          assert (stored[!active] == value_q[active]);
+          assert (stored[active] == value_q[active]);
         end else if (tbl_rsp.ack && req_held_q.we && req_held_q.addr == watch_i) begin
           assert (stored[req_held_q.bank] == wvalue);
           assert (stored[!req_held_q.bank] == value_q[!req_held_q.bank]);
@@ -302,14 +282,14 @@ module swap_cal_copy
           assert (stored == value_q);
         end
       end else begin
-        assert (value_q == '0 && !pend_q && !copying_q && u_tbl.acc_state_q == 2'd0 &&
+        assert (value_q == '0 && !pend && !copying_q && u_tbl.acc_state_q == 2'd0 &&
                 !u_tbl.copy_pend_q && !u_tbl.copy_done_q && u_tbl.copy_act_q == '0 &&
-                u_tbl.copy_fin_q == '0 && !active_q);
+                u_tbl.copy_fin_q == '0 && !active);
         assert (!u_tbl.clearing_q || watch.row >= u_tbl.clear_row_q || stored == '0);
       end
       assert (copying_q == (u_tbl.copy_pend_q || u_tbl.copy_done_q));
-      assert (!copying_q || (pend_q && copied_q));
-      assert (!(pend_q && copied_q) || copying_q || copy_done);
+      assert (!copying_q || (pend && copied));
+      assert (!(pend && copied) || copying_q || copy_done);
       for (int t = 0; t < NumTables; t++) begin
         if (u_tbl.copy_fin_q[t]) begin
           assert (equal_rows[t] && u_tbl.copy_pend_q && !u_tbl.copy_act_q[t]);
@@ -322,38 +302,38 @@ module swap_cal_copy
           end
         end
         if (copying_q && u_tbl.pipe_re_q[t]) begin
-          assert (u_tbl.pipe_bank_q[t] == active_q);
+          assert (u_tbl.pipe_bank_q[t] == active);
         end
       end
       if (u_tbl.copy_done_q) begin
         assert (&equal_rows);
       end
       if (copying_q) begin
-        assert ((!prev_valid_q || prev_row_q == LastRow || row_bank_q == active_q) &&
-                (lag_valid_q & (lag_bank_q ^ {(PuLag + 1) {active_q}})) == '0 &&
-                old_gap_q >= 4'(OldBankGap));
+        assert ((!prev_valid || prev_row == LastRow || crossing_bank == active) &&
+                (lag_valid_q & (lag_bank_q ^ {(PuLag + 1) {active}})) == '0 &&
+                old_gap >= 4'(OldBankGap));
       end
-      if (!pend_q) begin
-        assert ((lag_valid_q & (lag_bank_q ^ {(PuLag + 1) {active_q}})) == '0);
-        assert (!prev_valid_q || row_bank_q == active_q);
+      if (!pend) begin
+        assert ((lag_valid_q & (lag_bank_q ^ {(PuLag + 1) {active}})) == '0);
+        assert (!prev_valid || crossing_bank == active);
       end
-      assert (u_tbl.pipe_re_q == {lag_valid_q[PuLag], lag_valid_q[PuLag], prev_valid_q});
+      assert (u_tbl.pipe_re_q == {lag_valid_q[PuLag], lag_valid_q[PuLag], prev_valid});
       for (int t = 1; t < NumTables; t++) begin
         if (lag_valid_q[PuLag]) begin
           assert (u_tbl.pipe_row_q[t] == lag_row_q[PuLag] && u_tbl.pipe_bank_q[t] == lag_bank_q[PuLag]);
         end
       end
-      if (prev_valid_q) begin
-        assert (u_tbl.pipe_row_q[0] == prev_row_q && u_tbl.pipe_bank_q[0] == row_bank_q &&
-                32'(prev_row_q) < NumRows);
+      if (prev_valid) begin
+        assert (u_tbl.pipe_row_q[0] == prev_row && u_tbl.pipe_bank_q[0] == crossing_bank &&
+                32'(prev_row) < NumRows);
       end
       for (int i = 0; i <= PuLag; i++) begin
         if (lag_valid_q[i]) begin
           assert (32'(lag_row_q[i]) < NumRows);
         end
       end
-      if (prev_valid_q) begin
-        assert (lag_valid_q[0] && lag_row_q[0] == prev_row_q && lag_bank_q[0] == row_bank_q);
+      if (prev_valid) begin
+        assert (lag_valid_q[0] && lag_row_q[0] == prev_row && lag_bank_q[0] == crossing_bank);
       end
       for (int i = 1; i <= PuLag; i++) begin
         if (lag_valid_q[i] && lag_row_q[i] != LastRow) begin
@@ -365,7 +345,7 @@ module swap_cal_copy
         end
       end
       if (u_tbl.acc_state_q != 2'd0) begin
-        assert (!pend_q && req_held_q.req && req_held_q.bank == !active_q);
+        assert (!pend && req_held_q.req && req_held_q.bank == !active);
         assert (u_tbl.acc_bank_q == req_held_q.bank && u_tbl.acc_we_q == req_held_q.we &&
                 u_tbl.acc_wdata_q == req_held_q.wdata && u_tbl.acc_hit_q);
         if (u_tbl.acc_state_q != 2'd3) begin

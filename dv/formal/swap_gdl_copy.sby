@@ -6,7 +6,7 @@ depth 4
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS eul_pkg.sv eul_gdl_pkg.sv eul_ram_1r1w.sv eul_gdl_tbl.sv swap_gdl_copy.sv --top swap_gdl_copy
+read_slang -DSYNTHESIS eul_pkg.sv eul_gdl_pkg.sv eul_ram_1r1w.sv eul_gdl_tbl.sv swap_schedule.sv swap_gdl_copy.sv --top swap_gdl_copy
 prep -top swap_gdl_copy
 memory_map
 opt -fast
@@ -17,4 +17,5 @@ rtl/eul_pkg.sv
 rtl/eul_gdl_pkg.sv
 rtl/eul_ram_1r1w.sv
 rtl/eul_gdl_tbl.sv
+dv/formal/swap_schedule.sv
 dv/formal/swap_gdl_copy.sv

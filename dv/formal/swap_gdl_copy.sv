@@ -23,8 +23,6 @@ module swap_gdl_copy
   localparam int unsigned OldBankGap = 4;
   localparam logic [TblRowIdxW-1:0] LastRow = TblRowIdxW'(TblRows - 1);
 
-  logic init_q = 1'b1;
-
   logic rd_valid;
   logic [TblRowIdxW-1:0] rd_row;
   logic [Width-1:0] rd_data;
@@ -34,22 +32,18 @@ module swap_gdl_copy
   logic copy_done;
   logic clear_done;
 
-  // rows of a crossing requested on consecutive cycles with the bank of its
-  // row 0, as from eul_gdl
-  logic active_q;
+  // rows of a crossing as eul_gdl requests them, swaps and copies, and the
+  // held access
+  logic init;
+  logic active;
   logic rd_bank;
-  logic rd_bank_q;
-  logic prev_req_q;
-  logic [TblRowIdxW-1:0] prev_row_q;
-
-  assign rd_bank = (rd_req_i && rd_row_i == '0) ? active_q : rd_bank_q;
-
-  // a swap flips the active bank while no access is under way, and the copy
-  // comes once no read of the old bank is left, from eul_csr
-  logic pend_q;
+  logic crossing_bank;
+  logic prev_req;
+  logic [TblRowIdxW-1:0] prev_row;
+  logic pend;
+  logic copied;
+  logic [2:0] old_gap;
   logic old_read;
-  logic copied_q;
-  logic [2:0] old_gap_q;
   logic acc_req_q;
   logic ack_q;
   logic ack;
@@ -61,28 +55,40 @@ module swap_gdl_copy
 
   assign ack = ack_q;
 
+  swap_schedule #(
+      .RowW      (TblRowIdxW),
+      .Rows      (TblRows),
+      .GapW      (3),
+      .OldBankGap(OldBankGap)
+  ) u_schedule (
+      .clk_i          (clk_i),
+      .rst_ni         (rst_ni),
+      .row_valid_i    (rd_req_i),
+      .row_i          (rd_row_i),
+      .swap_i         (swap_i),
+      .copy_i         (copy_i),
+      .access_busy_i  (acc_req_i || acc_req_q),
+      .clear_done_i   (clear_done),
+      .copy_done_i    (copy_done),
+      .old_read_i     (old_read),
+      .init_o         (init),
+      .active_o       (active),
+      .row_bank_o     (rd_bank),
+      .crossing_bank_o(crossing_bank),
+      .prev_valid_o   (prev_req),
+      .prev_row_o     (prev_row),
+      .pend_o         (pend),
+      .copied_o       (copied),
+      .old_gap_o      (old_gap)
+  );
+
   always @(posedge clk_i) begin
-    init_q <= 1'b0;
-    if (init_q) begin
-      assume (!rst_ni);
-    end
-    if (!init_q) begin
+    if (!init) begin
       assume (watch_row_i == $past(watch_row_i) && watch_word_i == $past(watch_word_i));
     end
-    if (!init_q && rst_ni) begin
-      if (prev_req_q && prev_row_q != LastRow) begin
-        assume (rd_req_i && rd_row_i == prev_row_q + 1'b1);
-      end else if (rd_req_i) begin
-        assume (rd_row_i == '0);
-      end
-      if (swap_i) begin
-        assume (!pend_q && !acc_req_i && !acc_req_q && clear_done);
-      end
-      if (copy_i) begin
-        assume (pend_q && !copied_q && old_gap_q >= 3'(OldBankGap) && !old_read);
-      end
+    if (!init && rst_ni) begin
       if (acc_req_i) begin
-        assume (!pend_q);
+        assume (!pend);
       end
       if ($past(rst_ni) && acc_req_q && !ack_prev_q) begin
         assume (acc_req_i && acc_we_i == acc_we_q && acc_row_i == acc_row_q &&
@@ -112,7 +118,7 @@ module swap_gdl_copy
       .rd_row_o    (rd_row),
       .rd_data_o   (rd_data),
       .acc_req_i   (acc_req_i),
-      .acc_bank_i  (!active_q),
+      .acc_bank_i  (!active),
       .acc_we_i    (acc_we_i),
       .acc_row_i   (acc_row_i),
       .acc_valid_o (acc_valid),
@@ -132,18 +138,11 @@ module swap_gdl_copy
   logic [TblRowIdxW-1:0] copy_read_row_q;
   logic read_seen_q;
 
-  assign old_read = (rd_req_i && rd_bank != active_q) ||
-      (u_tbl.rd_en_q && u_tbl.rd_bank_now_q != active_q) || (rd_valid && read_bank_q[0] != active_q);
+  assign old_read = (rd_req_i && rd_bank != active) ||
+      (u_tbl.rd_en_q && u_tbl.rd_bank_now_q != active) || (rd_valid && read_bank_q[0] != active);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      active_q <= 1'b0;
-      rd_bank_q <= 1'b0;
-      prev_req_q <= 1'b0;
-      prev_row_q <= '0;
-      pend_q <= 1'b0;
-      copied_q <= 1'b0;
-      old_gap_q <= '0;
       acc_req_q <= 1'b0;
       ack_q <= 1'b0;
       ack_prev_q <= 1'b0;
@@ -159,26 +158,6 @@ module swap_gdl_copy
       copy_read_row_q <= '0;
       read_seen_q <= 1'b0;
     end else begin
-      active_q <= active_q ^ swap_i;
-      if (rd_req_i) begin
-        rd_bank_q <= rd_bank;
-      end
-      prev_req_q <= rd_req_i;
-      prev_row_q <= rd_row_i;
-      if (swap_i) begin
-        pend_q   <= 1'b1;
-        copied_q <= 1'b0;
-      end else if (copy_done) begin
-        pend_q <= 1'b0;
-      end
-      if (copy_i) begin
-        copied_q <= 1'b1;
-      end
-      if (old_read) begin
-        old_gap_q <= '0;
-      end else if (old_gap_q != '1) begin
-        old_gap_q <= old_gap_q + 1'b1;
-      end
       acc_req_q <= acc_req_i;
       ack_q <= acc_valid;
       ack_prev_q <= ack;
@@ -190,10 +169,10 @@ module swap_gdl_copy
 
       // writes land at their answer, and the copy gives the shadow the active word
       if (ack && acc_req_i && acc_we_i && acc_row_i == watch_row_i && acc_word_i == watch_word_i) begin
-        value_q[!active_q] <= wdata_i;
+        value_q[!active] <= wdata_i;
       end
       if (copy_done) begin
-        value_q[!active_q] <= value_q[active_q];
+        value_q[!active] <= value_q[active];
       end
 
       read_seen_q <= clear_done && u_tbl.rd_en_q && u_tbl.rd_row_now_q == watch_row_i;
@@ -231,7 +210,7 @@ module swap_gdl_copy
   end
 
   always @(posedge clk_i) begin
-    if (!init_q && rst_ni && $past(rst_ni)) begin
+    if (!init && rst_ni && $past(rst_ni)) begin
       // once the copy is done the shadow bank equals the active bank
       if (copy_done) begin
         assert (&row_equal);
@@ -240,7 +219,7 @@ module swap_gdl_copy
       // access reads and pipeline reads return the word by the specification,
       // so a shadow write after a copy reads back and is used after the next swap
       if (acc_valid && !acc_we_i && acc_row_i == watch_row_i) begin
-        assert (acc_row[32*watch_word_i+:32] == value_q[!active_q]);
+        assert (acc_row[32*watch_word_i+:32] == value_q[!active]);
       end
       if (read_seen_q) begin
         assert (rd_valid && rd_row == watch_row_i);
@@ -250,16 +229,16 @@ module swap_gdl_copy
       // unit state behind the checks
       if (u_tbl.clear_done_q) begin
         if (copying_q && watch_copied) begin
-          assert (stored[!active_q] == value_q[active_q]);
-          assert (stored[active_q] == value_q[active_q]);
+          assert (stored[!active] == value_q[active]);
+          assert (stored[active] == value_q[active]);
         end else if (ack && acc_we_q && acc_row_q == watch_row_i && acc_word_q == watch_word_i) begin
-          assert (stored[!active_q] == wdata_q);
-          assert (stored[active_q] == value_q[active_q]);
+          assert (stored[!active] == wdata_q);
+          assert (stored[active] == value_q[active]);
         end else begin
           assert (stored == value_q);
         end
       end else begin
-        assert (value_q == '0 && !pend_q && !copying_q && u_tbl.acc_state_q == '0);
+        assert (value_q == '0 && !pend && !copying_q && u_tbl.acc_state_q == '0);
         assert (u_tbl.clear_word_q == '1 && u_tbl.copy_word_q == '0);
         assert (!u_tbl.ram_we_q || u_tbl.ram_waddr_q == u_tbl.clear_addr_q);
         for (int b = 0; b < 2; b++) begin
@@ -273,12 +252,12 @@ module swap_gdl_copy
       end
       assert (copying_q == (u_tbl.copy_arm_q || u_tbl.copy_run_q || u_tbl.rd_copy_q ||
                             u_tbl.copy_done_q));
-      assert (!copying_q || (pend_q && copied_q));
-      assert (!(pend_q && copied_q) || copying_q || copy_done);
+      assert (!copying_q || (pend && copied));
+      assert (!(pend && copied) || copying_q || copy_done);
       if (copying_q) begin
-        assert ((!u_tbl.rd_en_q || u_tbl.rd_bank_now_q == active_q) &&
-                (!prev_req_q || prev_row_q == LastRow || rd_bank_q == active_q) &&
-                (!rd_valid || read_bank_q[0] == active_q) && old_gap_q >= 3'(OldBankGap));
+        assert ((!u_tbl.rd_en_q || u_tbl.rd_bank_now_q == active) &&
+                (!prev_req || prev_row == LastRow || crossing_bank == active) &&
+                (!rd_valid || read_bank_q[0] == active) && old_gap >= 3'(OldBankGap));
         assert (u_tbl.acc_state_q == '0 && !acc_req_q);
       end
       if (u_tbl.copy_arm_q) begin
@@ -291,9 +270,9 @@ module swap_gdl_copy
       if (u_tbl.rd_copy_q && rd_valid) begin
         assert (rd_row == copy_read_row_q && !u_tbl.copy_arm_q);
         assert (rd_row == '0 || (copy_begun_q && rd_row == copied_row_q + 1'b1));
-        assert (u_tbl.ram_we_q && u_tbl.ram_waddr_q == {!active_q, rd_row} &&
+        assert (u_tbl.ram_we_q && u_tbl.ram_waddr_q == {!active, rd_row} &&
                 u_tbl.copy_word_q == '1 && u_tbl.clear_word_q == '0);
-        assert (u_tbl.u_ram.g_model.rdata_q == ram_row(active_q, rd_row));
+        assert (u_tbl.u_ram.g_model.rdata_q == ram_row(active, rd_row));
       end
       if (u_tbl.rd_copy_q && !rd_valid) begin
         assert (1'b0);
@@ -314,17 +293,17 @@ module swap_gdl_copy
       end
       if (u_tbl.ram_we_q && u_tbl.clear_done_q && !(u_tbl.rd_copy_q && rd_valid)) begin
         assert (u_tbl.acc_state_q == 3'd3 && acc_we_i && acc_req_i &&
-                u_tbl.ram_waddr_q == {!active_q, acc_row_i});
+                u_tbl.ram_waddr_q == {!active, acc_row_i});
       end
       if (u_tbl.acc_state_q == 3'd3 || u_tbl.acc_state_q == 3'd4) begin
         assert (acc_req_q && acc_we_q == acc_we_i && acc_row_q == acc_row_i);
       end
       if (u_tbl.acc_state_q == 3'd3) begin
         assert (u_tbl.ram_we_q == acc_we_i && u_tbl.u_ram.g_model.rdata_q ==
-                ram_row(!active_q, acc_row_i) && u_tbl.copy_word_q == '0);
+                ram_row(!active, acc_row_i) && u_tbl.copy_word_q == '0);
       end
       if (u_tbl.acc_state_q == 3'd2) begin
-        assert (u_tbl.ram_re_q && u_tbl.ram_raddr_q == {!active_q, acc_row_i} && !u_tbl.ram_we_q);
+        assert (u_tbl.ram_re_q && u_tbl.ram_raddr_q == {!active, acc_row_i} && !u_tbl.ram_we_q);
       end
       if (u_tbl.acc_state_q != '0 && u_tbl.acc_state_q != 3'd4) begin
         assert (acc_req_i && !ack);
@@ -336,14 +315,14 @@ module swap_gdl_copy
       end
       if (u_tbl.rd_en_q) begin
         assert (u_tbl.ram_re_q && u_tbl.ram_raddr_q == {u_tbl.rd_bank_now_q, u_tbl.rd_row_now_q});
-        assert (prev_req_q && prev_row_q == u_tbl.rd_row_now_q && rd_bank_q == u_tbl.rd_bank_now_q);
+        assert (prev_req && prev_row == u_tbl.rd_row_now_q && crossing_bank == u_tbl.rd_bank_now_q);
       end
-      if (!pend_q) begin
-        assert (!u_tbl.rd_en_q || u_tbl.rd_bank_now_q == active_q);
-        assert (!rd_valid || read_bank_q[0] == active_q);
-        assert (!prev_req_q || rd_bank_q == active_q);
+      if (!pend) begin
+        assert (!u_tbl.rd_en_q || u_tbl.rd_bank_now_q == active);
+        assert (!rd_valid || read_bank_q[0] == active);
+        assert (!prev_req || crossing_bank == active);
       end
-      assert (u_tbl.rd_en_q == prev_req_q);
+      assert (u_tbl.rd_en_q == prev_req);
       assert (rd_valid == $past(u_tbl.rd_en_q));
     end
   end
