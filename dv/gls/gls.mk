@@ -16,7 +16,10 @@ STDCELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
 STDCELL_MODELS = $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
 # the generated C++ of a netlist is large, so it is compiled without optimization
 GLS_OPT ?= -O0
-GLS_VERILATOR_FLAGS = --cc --build -j $(GLS_JOBS) --no-timing --x-assign unique --x-initial unique \
+# Verilator inlines a module of one instance, so a netlist whose modules are
+# all unique would be verilated as one flat module; the modules that
+# gls_unit.py lists in hier.vlt are verilated one at a time instead
+GLS_VERILATOR_FLAGS = --cc --build -j $(GLS_JOBS) --hierarchical --no-timing --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --prefix Vdut \
 	-MAKEFLAGS OPT_FAST=$(GLS_OPT) -MAKEFLAGS OPT_SLOW=$(GLS_OPT) -MAKEFLAGS OPT_GLOBAL=$(GLS_OPT)
 GLS_MEASURE = prlimit --as=$(GLS_MEM_KB)000 /usr/bin/time -v -o
@@ -28,10 +31,12 @@ GLS_HARNESS_SRC = $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_MODEL_SRC) \
 ifeq ($(GLS_UNIT),)
 
 GLS_DIR := $(BUILD)/gls
-GLS_NETLIST := $(SYN_DIR)/netlist.v
+GLS_NETLIST := $(GLS_DIR)/netlist.v
 
 gls: $(GLS_DIR)/Vtb
-	$(GLS_DIR)/Vtb +test=$(GLS_TEST) +seed=$(GLS_SEED) | tee $(GLS_DIR)/$(GLS_TEST).log
+	$(GLS_MEASURE) $(GLS_DIR)/run.time $(GLS_DIR)/Vtb +test=$(GLS_TEST) +seed=$(GLS_SEED) \
+	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || true
+	@tail -n 3 $(GLS_DIR)/$(GLS_TEST).log
 	@grep -q '^PASS' $(GLS_DIR)/$(GLS_TEST).log
 
 # cell models for Verilator come from the Liberty functions of the same cells
@@ -40,20 +45,29 @@ $(GLS_DIR)/cells.v: $(SYN_DIR)/libs.done
 	$(YOSYS) -q -l $(GLS_DIR)/cells.log \
 	  -p "$(foreach l,$(CELL_LIBS),read_liberty -ignore_miss_func $(l);) write_verilog -noattr $@"
 
+# the netlist of make synth with plain module names, one copy of each module
+# text, and its hierarchical blocks
+$(GLS_NETLIST): $(SYN_DIR)/netlist.v dv/gls/gls_unit.py
+	@mkdir -p $(GLS_DIR)
+	$(PYTHON) dv/gls/gls_unit.py netlist --netlist $< --top $(TOP) --module $(TOP) --out $@ --vlt $(GLS_DIR)/hier.vlt
+
 $(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS)
-	verilator $(GLS_VERILATOR_FLAGS) --top-module $(TOP) -Mdir $(GLS_DIR)/obj $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS)
+	$(GLS_MEASURE) $(GLS_DIR)/verilate.time verilator $(GLS_VERILATOR_FLAGS) --top-module $(TOP) -Mdir $(GLS_DIR)/obj \
+	  $(GLS_DIR)/hier.vlt $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS) \
+	  > $(GLS_DIR)/verilate.log 2>&1 || { tail -n 20 $(GLS_DIR)/verilate.log; exit 1; }
 
 $(GLS_DIR)/Vtb: $(GLS_DIR)/obj/Vdut__ALL.a $(HARNESS_TB_SRC) dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(HARNESS_MODEL_SRC)
-	g++ $(HARNESS_CFLAGS) -I$(GLS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
+	$(GLS_MEASURE) $(GLS_DIR)/link.time g++ $(HARNESS_CFLAGS) -I$(GLS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
 	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ $(GLS_HARNESS_SRC) $(GLS_DIR)/obj/Vdut__ALL.a -lpthread
 
 # reset from x in Icarus with the PDK cell models
 gls-reset: $(GLS_NETLIST)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
-	@mkdir -p $(GLS_DIR)
-	iverilog -g2012 -s tb_reset -o $(GLS_DIR)/reset.vvp dv/gls/tb_reset.sv $(GLS_NETLIST) \
-	  $(STDCELL_MODELS) $(GLS_MACROS) 2> $(GLS_DIR)/reset_build.log || { cat $(GLS_DIR)/reset_build.log; exit 1; }
-	vvp -n $(GLS_DIR)/reset.vvp | tee $(GLS_DIR)/reset.log
+	$(GLS_MEASURE) $(GLS_DIR)/reset_build.time iverilog -g2012 -s tb_reset -o $(GLS_DIR)/reset.vvp \
+	  dv/gls/tb_reset.sv $(GLS_NETLIST) $(STDCELL_MODELS) $(GLS_MACROS) \
+	  2> $(GLS_DIR)/reset_build.log || { cat $(GLS_DIR)/reset_build.log; exit 1; }
+	$(GLS_MEASURE) $(GLS_DIR)/reset_run.time vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1 || true
+	@cat $(GLS_DIR)/reset.log
 	@grep -q '^PASS gls-reset' $(GLS_DIR)/reset.log
 
 else
@@ -103,7 +117,8 @@ $(GLS_SYN_DIR)/netlist.v: $(GLS_AST) $(GLS_LIB_DIR)/libs.done $(HARNESS_RTL) syn
 
 $(GLS_DIR)/netlist.v: $(GLS_SYN_DIR)/netlist.v dv/gls/gls_unit.py
 	@mkdir -p $(GLS_DIR)
-	$(PYTHON) dv/gls/gls_unit.py netlist --netlist $< --top $(GLS_MODULE) --module $(GLS_GATE_MODULE) --out $@
+	$(PYTHON) dv/gls/gls_unit.py netlist --netlist $< --top $(GLS_MODULE) --module $(GLS_GATE_MODULE) --out $@ \
+	  --vlt $(GLS_DIR)/hier.vlt
 
 $(GLS_DIR)/eul_top.sv: rtl/eul_top.sv dv/gls/gls_unit.py
 	@mkdir -p $(GLS_DIR)
@@ -111,7 +126,7 @@ $(GLS_DIR)/eul_top.sv: rtl/eul_top.sv dv/gls/gls_unit.py
 
 $(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_DIR)/netlist.v $(GLS_DIR)/eul_top.sv $(GLS_LIB_DIR)/cells.v $(GLS_MACROS) $(GLS_RTL)
 	$(GLS_MEASURE) $(GLS_DIR)/verilate.time verilator $(GLS_VERILATOR_FLAGS) --top-module eul_top --assert -Mdir $(GLS_DIR)/obj \
-	  +incdir+rtl $(GLS_RTL) $(GLS_DIR)/eul_top.sv $(GLS_DIR)/netlist.v $(GLS_LIB_DIR)/cells.v $(GLS_MACROS) \
+	  +incdir+rtl $(GLS_DIR)/hier.vlt $(GLS_RTL) $(GLS_DIR)/eul_top.sv $(GLS_DIR)/netlist.v $(GLS_LIB_DIR)/cells.v $(GLS_MACROS) \
 	  > $(GLS_DIR)/verilate.log 2>&1 || { tail -n 20 $(GLS_DIR)/verilate.log; exit 1; }
 
 # the harness objects that do not see the design are compiled once for all units

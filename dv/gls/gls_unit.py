@@ -144,34 +144,91 @@ def ports(ast, inst):
 # netlist and top level for the Verilator build
 
 
+MODULE = re.compile(r"^module (\\\S+|\w+) ?(\(.*?^endmodule\n)", re.M | re.S)
+INSTANCE = re.compile(r"^  (\\\S+|\w+)(?= )", re.M)
+KEYWORDS = {"wire", "reg", "input", "output", "inout", "assign"}
+
+
+def plain_name(name):
+    plain = name[1:] if name.startswith("\\") else name
+    return re.sub(r"_+", "_", re.sub(r"\W", "_", plain)).strip("_")
+
+
 def rename_netlist(args):
+    """Give every module a plain name under the new top name, keep one copy of
+    modules whose text is the same, and list the large ones as hierarchical
+    blocks for Verilator, so that no single Verilator run sees them all."""
     text = open(args.netlist).read()
-    names = re.findall(r"^module (\\\S+|\w+)", text, re.M)
-    if args.top not in names:
+    bodies = {match.group(1): match.group(2) for match in MODULE.finditer(text)}
+    if args.top not in bodies:
         sys.exit(f"error: module {args.top} is not in {args.netlist}")
+    order = [args.top] + [name for name in bodies if name != args.top]
 
-    def new_name(name):
-        if name == args.top:
-            return args.module
-        plain = name[1:] if name.startswith("\\") else name
-        return "\\" + args.module + "__" + plain
+    # modules of the same text, merged until nothing changes, children first
+    rep = {name: name for name in order}
 
-    table = {name: new_name(name) for name in names}
-    pattern = re.compile(r"^(module |  )(\\\S+|\w+)(?=[ (])", re.M)
-    count = 0
+    def find(name):
+        while rep[name] != name:
+            name = rep[name]
+        return name
 
-    def swap(match):
-        nonlocal count
-        name = match.group(2)
-        if name in table:
-            count += 1
-            return match.group(1) + table[name]
-        return match.group(0)
+    def child(match):
+        return "  " + find(match.group(1)) if match.group(1) in rep else match.group(0)
 
-    text = pattern.sub(swap, text)
+    while True:
+        seen = {}
+        merged = False
+        for name in order:
+            if find(name) != name:
+                continue
+            key = INSTANCE.sub(child, bodies[name])
+            if key in seen and name != args.top:
+                rep[name] = seen[key]
+                merged = True
+            else:
+                seen.setdefault(key, name)
+        if not merged:
+            break
+    kept = [name for name in order if find(name) == name]
+
+    table = {}
+    for name in kept:
+        table[name] = args.module if name == args.top else f"{args.module}__{plain_name(name)}"
+    if len(set(table.values())) != len(table):
+        sys.exit("error: two modules have the same plain name")
+
+    def instance(match):
+        name = match.group(1)
+        return "  " + table[find(name)] if name in rep else match.group(0)
+
+    # cells of each module with its submodules
+    cells = {}
+
+    def count(name):
+        if name not in cells:
+            total = 0
+            for match in INSTANCE.finditer(bodies[name]):
+                child = match.group(1)
+                if child in rep:
+                    total += count(find(child))
+                elif child not in KEYWORDS:
+                    total += 1
+            cells[name] = total
+        return cells[name]
+
     with open(args.out, "w") as f:
-        f.write(text)
-    print(f"{args.out}: {len(names)} modules renamed, {count} names changed")
+        f.write(text[: text.index("module ")])
+        for name in kept:
+            f.write(f"module {table[name]} " + INSTANCE.sub(instance, bodies[name]) + "\n")
+    blocks = [name for name in kept if name != args.top and count(name) >= args.hier_min]
+    if args.vlt:
+        with open(args.vlt, "w") as f:
+            f.write("`verilator_config\n")
+            f.write(f"// modules of at least {args.hier_min} cells, each verilated on its own\n")
+            for name in blocks:
+                f.write(f'hier_block -module "{table[name]}"  // {count(name)} cells\n')
+    print(f"{args.out}: {len(order)} modules, {len(kept)} kept, {count(args.top)} cells, "
+          f"{len(blocks)} hierarchical blocks of {args.hier_min} cells or more")
 
 
 def swap_instance(args):
@@ -384,6 +441,8 @@ def main():
     p.add_argument("--top", required=True)
     p.add_argument("--module", required=True)
     p.add_argument("--out", required=True)
+    p.add_argument("--vlt", help="Verilator configuration with the hierarchical blocks")
+    p.add_argument("--hier-min", type=int, default=1000, help="cells of the smallest hierarchical block")
     p.set_defaults(func=rename_netlist)
     p = sub.add_parser("top")
     p.add_argument("--top-src", required=True)
