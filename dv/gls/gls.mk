@@ -18,7 +18,9 @@ STDCELL_MODELS = $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
 GLS_OPT ?= -O0
 # Verilator inlines a module of one instance, so a netlist whose modules are
 # all unique would be verilated as one flat module; the modules that
-# gls_unit.py lists in hier.vlt are verilated one at a time instead
+# gls_unit.py lists in hier.vlt are verilated one at a time instead. The
+# top is verilated again each time, since after a failed run Verilator would
+# take its inputs as unchanged and skip it; the blocks are skipped if unchanged.
 GLS_VERILATOR_FLAGS = --cc --build -j $(GLS_JOBS) --hierarchical --no-timing --x-assign unique --x-initial unique \
 	-Wno-fatal -Wno-lint -Wno-style --prefix Vdut \
 	-MAKEFLAGS OPT_FAST=$(GLS_OPT) -MAKEFLAGS OPT_SLOW=$(GLS_OPT) -MAKEFLAGS OPT_GLOBAL=$(GLS_OPT)
@@ -52,6 +54,7 @@ $(GLS_NETLIST): $(SYN_DIR)/netlist.v dv/gls/gls_unit.py
 	$(PYTHON) dv/gls/gls_unit.py netlist --netlist $< --top $(TOP) --module $(TOP) --out $@ --vlt $(GLS_DIR)/hier.vlt
 
 $(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS)
+	rm -f $(GLS_DIR)/obj/Vdut__verFiles.dat
 	$(GLS_MEASURE) $(GLS_DIR)/verilate.time verilator $(GLS_VERILATOR_FLAGS) --top-module $(TOP) -Mdir $(GLS_DIR)/obj \
 	  $(GLS_DIR)/hier.vlt $(GLS_NETLIST) $(GLS_DIR)/cells.v $(GLS_MACROS) \
 	  > $(GLS_DIR)/verilate.log 2>&1 || { tail -n 20 $(GLS_DIR)/verilate.log; exit 1; }
@@ -118,13 +121,14 @@ $(GLS_SYN_DIR)/netlist.v: $(GLS_AST) $(GLS_LIB_DIR)/libs.done $(HARNESS_RTL) syn
 $(GLS_DIR)/netlist.v: $(GLS_SYN_DIR)/netlist.v dv/gls/gls_unit.py
 	@mkdir -p $(GLS_DIR)
 	$(PYTHON) dv/gls/gls_unit.py netlist --netlist $< --top $(GLS_MODULE) --module $(GLS_GATE_MODULE) --out $@ \
-	  --vlt $(GLS_DIR)/hier.vlt
+	  --vlt $(GLS_DIR)/hier.vlt --top-block
 
 $(GLS_DIR)/eul_top.sv: rtl/eul_top.sv dv/gls/gls_unit.py
 	@mkdir -p $(GLS_DIR)
 	$(PYTHON) dv/gls/gls_unit.py top --top-src $< --inst $(GLS_INST) --module $(GLS_GATE_MODULE) --out $@
 
 $(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_DIR)/netlist.v $(GLS_DIR)/eul_top.sv $(GLS_LIB_DIR)/cells.v $(GLS_MACROS) $(GLS_RTL)
+	rm -f $(GLS_DIR)/obj/Vdut__verFiles.dat
 	$(GLS_MEASURE) $(GLS_DIR)/verilate.time verilator $(GLS_VERILATOR_FLAGS) --top-module eul_top --assert -Mdir $(GLS_DIR)/obj \
 	  +incdir+rtl $(GLS_DIR)/hier.vlt $(GLS_RTL) $(GLS_DIR)/eul_top.sv $(GLS_DIR)/netlist.v $(GLS_LIB_DIR)/cells.v $(GLS_MACROS) \
 	  > $(GLS_DIR)/verilate.log 2>&1 || { tail -n 20 $(GLS_DIR)/verilate.log; exit 1; }

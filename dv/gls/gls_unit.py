@@ -220,7 +220,7 @@ def rename_netlist(args):
         f.write(text[: text.index("module ")])
         for name in kept:
             f.write(f"module {table[name]} " + INSTANCE.sub(instance, bodies[name]) + "\n")
-    blocks = [name for name in kept if name != args.top and count(name) >= args.hier_min]
+    blocks = [name for name in kept if (name != args.top or args.top_block) and count(name) >= args.hier_min]
     if args.vlt:
         with open(args.vlt, "w") as f:
             f.write("`verilator_config\n")
@@ -443,6 +443,7 @@ def main():
     p.add_argument("--out", required=True)
     p.add_argument("--vlt", help="Verilator configuration with the hierarchical blocks")
     p.add_argument("--hier-min", type=int, default=1000, help="cells of the smallest hierarchical block")
+    p.add_argument("--top-block", action="store_true", help="the top is a hierarchical block too")
     p.set_defaults(func=rename_netlist)
     p = sub.add_parser("top")
     p.add_argument("--top-src", required=True)
