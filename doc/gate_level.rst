@@ -1,12 +1,14 @@
 Gate-level checks
 =================
 
-The synthesized netlist is checked in two ways, one unit at a time. Each
-unit is synthesized on its own by the scripts of ``make synth``, with the
-parameters that ``eul_top`` gives its instance, so the three shapes of
-``eul_srt`` are three netlists. The whole block (about a million cells) has
-not been run, because it needs more memory than the build machine had free
-beside the layout runs.
+The synthesized netlist is checked in two ways. Without ``GLS_UNIT`` both
+checks take the netlist that ``make synth`` writes for the whole block; with
+``GLS_UNIT=<unit>`` one unit is synthesized on its own by the scripts of
+``make synth``, with the parameters that ``eul_top`` gives its instance, so
+the three shapes of ``eul_srt`` are three netlists. Every unit has passed
+the reset check this way, and every unit but ``eul_gdl`` the ``smoke``
+test. The whole block has been synthesized, but neither check has been run
+on it (see `Whole block`_).
 
 ``make gls GLS_UNIT=<unit>`` puts the unit's netlist in place of its
 instance in a copy of ``eul_top``, keeps the rest in RTL, and runs the
@@ -24,8 +26,76 @@ strobe, last, done, busy, acknowledge, request, accept, error, clear, copy or
 swap is checked for a known value before the first clock edge, in every
 cycle of reset and in every cycle after it.
 
+``make gls`` and ``make gls-reset`` without ``GLS_UNIT`` run the same two
+checks on the whole netlist: the ``smoke`` test with no RTL left, and
+``dv/gls/tb_reset.sv`` in Icarus. That testbench holds reset for six cycles
+and runs 48 cycles after its release. At every falling clock edge it checks
+that ``l1a_valid_o``, ``l1a_accept_o``, ``m_axis_tvalid_o``,
+``m_axis_tlast_o``, ``pready_o`` and ``pslverr_o`` are known, in reset also
+that ``pready_o``, ``m_axis_tvalid_o`` and ``l1a_valid_o`` are 0, and after
+release it reads the ID register through APB and compares it. It does not
+check before the first clock edge.
+
 ``make gls-units`` and ``make gls-reset-units`` run every unit in turn and
-print one line each. Neither check is part of CI.
+print one line each. Neither check is part of CI. Each step runs under the
+address-space limit ``GLS_MEM_KB`` (6,000,000 KB unless given) and
+``/usr/bin/time -v``, whose records are the ``*.time`` files beside the
+results.
+
+Netlist preparation
+-------------------
+
+``read_slang --keep-hierarchy`` gives every instance a module of its own, so
+the 64 algorithm units of ``eul_gdl`` are 64 modules, and Verilator inlines
+every module that has one instance. Before the preparation below, a unit's
+netlist was therefore verilated as one flat module, and the build of
+``eul_gdl`` (312,270 cells) stopped with an allocation failure at the 6 GB
+limit after 38 minutes.
+
+``gls_unit.py netlist`` writes the netlist that both checks read
+(``build/gls*/netlist.v``). It gives every module a plain name under the
+name of the top, keeps one copy of modules whose text is the same, and lists
+every module of at least 1,000 cells, with its submodules, as a
+hierarchical block in ``hier.vlt``. ``make gls`` passes ``--hierarchical``
+and that file to Verilator, which verilates and compiles each block on its
+own and links the blocks into the model. With ``GLS_UNIT`` the unit's top is
+a block as well; without it, ``eul_top`` is the Verilator top. The cells of
+a module that is not a block are still flattened into the block above it.
+
+Two costs come with the blocks. Every block's Verilator run reads all the
+sources again, and each instance of a block costs memory in the run of the
+module around it: measured alone, four instances of an engine block of ``eul_gdl`` (4,284 port bits) took about 25 MB each, and 64
+instances of its algorithm block (266 port bits) about 5 MB each. The top's
+own Verilator run stays alive while the blocks are built, 1.8 GB for
+``eul_gdl``.
+
+.. list-table:: Modules before and after the preparation
+   :header-rows: 1
+
+   * - Netlist
+     - Cells
+     - Modules
+     - Kept
+     - Blocks
+   * - ``eul_tcs``
+     - 10,382
+     - 5
+     - 5
+     - 3
+   * - ``eul_gdl``
+     - 312,270
+     - 86
+     - 9
+     - 7
+   * - whole block
+     - 1,170,860
+     - 314
+     - 48
+     - 37
+
+In ``eul_gdl`` the 64 algorithm units are one module and 15 of the 16
+condition engines another; the first engine differs from the others in its
+text. The RAM macros are behavioural models in ``dv/gls`` in both checks.
 
 Results
 -------
@@ -33,7 +103,11 @@ Results
 Measured on a machine shared with other builds, at a load of 10 to 34 on
 eight cores. Peak memory is that of the largest single process of either
 check, and the build time of ``make gls`` includes the compile of the RTL of
-the rest of the block.
+the rest of the block. The row of ``eul_tcs`` and the build of ``eul_gdl`` were
+measured with the preparation above and one build job (``GLS_JOBS=1``).
+The other figures, the reset check of ``eul_gdl`` among them, are from the
+rules before that preparation (flat Verilator build at two jobs, Icarus on
+the netlist as Yosys wrote it), and have not been run again.
 
 .. list-table::
    :header-rows: 1
@@ -107,15 +181,15 @@ the rest of the block.
    * - ``eul_gdl``
      - 312,270
      - not run, build stopped at the 6 GB limit
-     - stopped after 38 min
+     - stopped after 5 min in blocks (38 min flat)
      - pass
-     - 3.9 GB (reset check)
+     - 6 GB limit reached; 3.9 GB in the reset check
    * - ``eul_tcs``
      - 10,382
      - pass
-     - 7 min
+     - 6 min (7 min flat)
      - pass
-     - 1.0 GB
+     - 0.62 GB (1.0 GB flat)
    * - ``eul_daq``
      - 9,447
      - pass
@@ -129,11 +203,56 @@ the rest of the block.
      - pass
      - 1.4 GB
 
+``eul_gdl`` has not passed ``smoke``; its build has not ended. With the
+preparation, the Verilator runs of its six blocks below the unit's top
+ended (the largest, the pair unit of 55,835 cells, took 4 min 23 s), and
+each was compiled. The run of the unit's own top, 22,488 cells around 64
+instances of the algorithm block, 16 of the two engine blocks, the pair
+unit and the two tables, stopped with an allocation failure at limits of
+3, 4 and 6 GB; before that top was a block, the run of ``eul_top`` around
+it stopped at 2.5 GB. At 6 GB it held 3.1 GB from the link stage on and
+5.4 GB after the scope stage, 3 min 30 s in, and then stopped. Neither the
+cell count nor the block instances measured alone account for that memory.
+A run at an 8 GB limit, beside the 1.8 GB of the top's Verilator run, was
+to start with 12 GB free and was not started: from 07:58 to 08:40 the build
+machine had 1 to 8 GB available, polled every 30 s.
+
 Every ``smoke`` run that passed checked 335 decisions and 91 records with no
 mismatch and no assertion. Each reset run took under five minutes. The
 reset check fails on a netlist whose flop has its reset tied off: with the
 reset of one flop of the decision output removed from a copy of the
 ``eul_tcs`` netlist, it reported ``decision_o.valid`` and ``l1a_valid_o``
 unknown before the first edge.
+
+Whole block
+-----------
+
+``make synth`` (``/usr/bin/time -v`` around it, an 8 GB address-space limit)
+took 42 min 11 s with a peak of 5.5 GB, the largest process being the Yosys
+run of ``syn/synth.tcl`` (22 min). The cell mapping of ``syn/map.tcl`` took
+16 min at about 2.6 GB and the OpenSTA run about 4 min at 3.8 GB. The netlist
+has 1,170,860 cells and 124,525 flip-flops outside the RAM macros. Its area
+(174,878 µm², 153,013 µm² of standard cells) is 35 µm² under the figure in
+the README; the least setup slack is unchanged at 828.4 ps.
+
+The preparation of that netlist (``make build/gls/netlist.v``) took 30 s and
+0.45 GB, and keeps 48 of its 314 modules, 37 of them as blocks. The largest
+block run would be that of ``eul_cal``, whose 154,151 cells sit in one
+module apart from its table.
+
+Neither ``make gls-reset`` nor ``make gls`` has been run on the whole
+netlist:
+
+* ``make gls-reset`` in Icarus needs about 15 GB: the reset run of
+  ``eul_gdl`` alone took 3.9 GB, 12.5 KB per cell, and the whole netlist
+  has 3.7 times its cells. It is started only with 16 GB as its limit and at
+  least 19 GB of memory free; beside three layout runs of 4 to 9 GB each,
+  the build machine had at most 12 GB available from 06:48, when the
+  netlist was written, to 08:45, and mostly 2 to 9 GB; 19 GB or more was
+  available only before 06:20, before the netlist existed.
+* ``make gls`` needs the Verilator run of ``eul_cal``'s block (flat, it
+  took about 4 GB in the unit check with the RTL around it) beside the top
+  run, which reads the whole 88 MB netlist, and some 37 block builds at one
+  job. That memory was not free either.
 
 The limits of both checks are listed in ``doc/known_issues.rst``.

@@ -92,19 +92,29 @@ Targets not yet met or not yet measured
   does not close the induction, and abc pdr and Yices were slower than
   Bitwuzla. ``make test`` builds the harness with coverage from cold (665
   s), because the compiler cache of CI starts empty.
-* The gate-level checks of the whole block (``make gls`` and
-  ``make gls-reset`` on the netlist of ``make synth``, about a million
-  cells) have not been run, because they need more memory than the build
-  machine had free beside the layout runs. Each unit was checked on its
-  own netlist instead (``GLS_UNIT=<unit>``), synthesized by the same
-  scripts, with the rest of ``eul_top`` in RTL.
-* The ``smoke`` test has not been run with the netlist of ``eul_gdl``
-  (312,270 cells). Its Verilator build stopped with an allocation failure
-  at the 6 GB address-space limit that ``make gls`` sets on each step
-  (``GLS_MEM_KB``), after 38 minutes, and it was not repeated with a larger
-  limit for lack of time.
-  The other 13 units and sorter shapes pass it, each with its own netlist in
-  place of its RTL.
+* Neither gate-level check has been run on the whole netlist of
+  ``make synth`` (1,170,860 cells): not ``make gls-reset`` (Icarus, from X,
+  ``dv/gls/tb_reset.sv``), which needs about 15 GB, nor ``make gls`` (the
+  ``smoke`` test), whose Verilator build in 37 hierarchical blocks needs
+  the run of ``eul_cal``'s block, 154,151 cells in one module, beside the
+  run of the top. The build machine did not have that memory free beside
+  the layout runs: at most 12 GB were available from 06:48, when the
+  netlist was written, to 08:45. So the release criterion, one top-level
+  test on the synthesized netlist and every control output known after
+  reset from X in Icarus, is not met. It has been checked only unit by unit, each
+  unit's own netlist, synthesized by the same scripts, in place of its RTL
+  (``GLS_UNIT=<unit>``, ``doc/gate_level.rst``), and there ``smoke`` has
+  not passed with ``eul_gdl``.
+* The ``smoke`` test has not passed with the netlist of ``eul_gdl``
+  (312,270 cells), because its build has not ended. Built in hierarchical
+  blocks (``doc/gate_level.rst``), the Verilator run of the unit's own top,
+  22,488 cells around 83 block instances, stops with an allocation failure
+  at the 6 GB limit of ``GLS_MEM_KB``; what takes that memory is not known.
+  A run at an 8 GB limit, with the top's Verilator run of 1.8 GB beside
+  it, is started only with 12 GB free, and the build machine did not have
+  that from 07:58 to 08:40. The other 13 units and sorter shapes pass the
+  test, each with its own netlist in place of its RTL. Of these, only
+  ``eul_tcs`` has been run again since the build was split into blocks.
 * The reset check drives a generic stimulus, so some control outputs stay
   at 0 throughout its 60 cycles and are shown known only at 0: the L1A and
   decision valid of ``eul_tcs``, the table acknowledges and copy-done of
