@@ -67,7 +67,9 @@ sources again, and each instance of a block costs memory in the run of the
 module around it: measured alone, four instances of an engine block of ``eul_gdl`` (4,284 port bits) took about 25 MB each, and 64
 instances of its algorithm block (266 port bits) about 5 MB each. The top's
 own Verilator run stays alive while the blocks are built, 1.8 GB for
-``eul_gdl``.
+``eul_gdl``, and at ``GLS_JOBS=2`` (the default) two block runs go side by
+side, each under the limit, so a build can take up to twice ``GLS_MEM_KB``
+and more.
 
 .. list-table:: Modules before and after the preparation
    :header-rows: 1
