@@ -19,23 +19,28 @@ Targets not yet met or not yet measured
   synthesis (``make pnr UNIT=<unit>``, ``doc/timing.rst``), ``eul_tcs``,
   ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
   setup at 2.5 ns, and ``eul_muo`` meets it after global placement.
-  ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc`` and the jet sorter meet
+  ``eul_lnk``, ``eul_cal``, ``eul_egc`` and the jet sorter meet
   it in runs with fewer columns, blocks, lanes or list entries than the full
   unit, which leave out the area, wire length and buffer trees of the rest.
   The worst path of the reduced ``eul_lnk`` (+233.5 ps, ``lane_en_i``
   through the link-ready AND) already passes all 76 enable bits through the
   AND, and only the lock registers of the lanes not built are left out.
-  ``eul_gdl`` was run by its pair unit and one condition engine, which meet
-  setup with +680.5 ps and +856.8 ps and leave out the tables, the algorithm
-  units, 15 engines and the wiring between them. The e/gamma sorter has not
+  ``eul_gdl`` was run by its sub-units, the pair unit after clock tree
+  synthesis (+680.5 ps) and one engine, one algorithm unit and the
+  algorithm table routed, which leave out the wiring between them. The e/gamma sorter has not
   been through the flow, because even its six-output shape (45,615 cells)
   did not fit the time available.
-* Only ``eul_tcs``, ``eul_daq``, the muon-shaped ``eul_srt`` and the
-  algorithm unit of ``eul_gdl`` are routed clean at both corners (``make pnr-report``, ``doc/timing.rst``). The other
-  units have not been run with the current hold settings, and their hold
-  figures are from clock tree synthesis with the earlier ones. Routing a
-  unit of 15,000 instances took 45 minutes to two hours on the shared
-  machine, so the rest did not fit the time available.
+* Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
+  are ``eul_tcs``, ``eul_daq``, the muon-shaped ``eul_srt``, the reduced
+  ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine
+  and the algorithm table. Still to be routed are ``eul_lnk``, ``eul_cal``,
+  ``eul_egc``, ``eul_sum``, ``eul_muo``, ``eul_trk``, ``eul_csr``, the jet
+  and e/gamma sorters, and of ``eul_gdl`` the condition table, the pair
+  unit and the reduced unit whole. Their hold figures, where they exist,
+  are from clock tree synthesis with the earlier settings. A layout of
+  15,000 to 30,000 instances takes one to two hours, and its detailed
+  routing 5 to 9 GB, so no more than two fit beside each other on the
+  build machine.
 * Hold repair needs many buffers. The 50 ps clock uncertainty of
   ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
   50 ps hold time, so about 2,000 endpoints of a unit need 20 to 70 ps of

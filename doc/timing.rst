@@ -125,6 +125,36 @@ Areas are in square micrometres and slacks in picoseconds.
      - +85.0
      - 0
      - 0
+   * - ``eul_gdl_eng``
+     - full, one of the 16 condition engines of ``eul_gdl`` (``Copies 8``)
+     - 16,417
+     - 1,627.4
+     - 0
+     - +844.2
+     - +7.9
+     - +86.1
+     - 0
+     - 0
+   * - ``eul_gdl_tbl``
+     - algorithm table of ``eul_gdl`` (``Width 728``)
+     - 6,985
+     - 508.0
+     - 1,634.3
+     - +1,018.9
+     - +8.1
+     - +73.7
+     - 0
+     - 0
+   * - ``eul_jet``
+     - reduced (``NumBuiltStCols 12``)
+     - 30,076
+     - 4,056.8
+     - 0
+     - +883.2
+     - +3.5
+     - +68.6
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
@@ -132,6 +162,25 @@ the RTL of the current tree and took 45 minutes with a peak of 4.8 GB. The
 algorithm unit of ``eul_gdl`` (truth table, fractional prescaler and mask
 of one algorithm) took 11 minutes. The run leaves out the other 63
 algorithm units and the wiring from the condition engines and the tables.
+
+The condition engine, the algorithm table and the reduced ``eul_jet`` were
+run on the RTL before ``eul_gdl`` and ``eul_gdl_pair`` were given their size
+parameters, which leave the engine and the table unchanged. The engine run
+keeps every port of one engine, so its die is set by the pins (see Unit
+settings), and detailed routing of that die peaked at 8.9 GB on three
+cores. Its first run was stopped by the kernel for lack of memory in the
+first optimization pass of detailed routing, with two other layouts and a
+simulation build beside it, and the flow was started again from the
+global-route database. The second start took 61 minutes. The algorithm
+table (``eul_gdl_tbl`` with ``Width 728``, 6,985 instances of which 16 are
+register files) took 88 minutes at a peak of 4.7 GB, most of it in
+detailed routing. It has 2,205 pins, and its die comes from the 15 percent
+core utilization that ``syn/config.mk`` sets for ``eul_gdl_tbl`` because of
+the condition table's pins. The reduced ``eul_jet``
+(23,861 cells after synthesis) took 1 h 43 min at a peak of 8.8 GB. Each
+of these runs used ``NUM_CORES=3`` (the table ``NUM_CORES=2``) on a machine
+shared with two other layouts. The hold slack left at BC after detailed
+routing was 3.5 to 8.1 ps of the 15 ps margin.
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
@@ -906,7 +955,7 @@ for two engines, eight algorithm units and one pair lane.
 Units not routed
 ----------------
 
-Every unit but ``eul_tcs``, ``eul_daq``, the muon sorter and the algorithm unit of ``eul_gdl`` still has to be taken through
+Every run but those under Routed results still has to be taken through
 detailed route with the settings of this page. The earlier figures, where
 they exist, are given above.
 
@@ -916,11 +965,8 @@ they exist, are given above.
    * - Unit or run
      - Size to run
      - Earlier result
-   * - ``eul_gdl_eng``
-     - full, ``Copies 8``
-     - after clock tree synthesis
-   * - ``eul_gdl_tbl``, algorithm and condition tables
-     - full, ``Width 728`` and ``Width 2944``
+   * - ``eul_gdl_tbl``, condition table
+     - full, ``Width 2944``
      - none
    * - ``eul_csr``
      - full
@@ -934,7 +980,7 @@ they exist, are given above.
    * - ``eul_srt`` (e/gamma shape)
      - reduced, as under Reduced runs
      - none
-   * - ``eul_lnk``, ``eul_cal``, ``eul_jet``, ``eul_egc``
+   * - ``eul_lnk``, ``eul_cal``, ``eul_egc``
      - reduced, as under Reduced runs
      - after clock tree synthesis
    * - ``eul_muo``, ``eul_sum``
