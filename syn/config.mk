@@ -39,46 +39,27 @@ export BC_LIB_FILES = $(BC_NLDM_LIB_FILES) $(ADDITIONAL_LIBS)
 # the platform adder map is not used
 export ADDER_MAP_FILE :=
 
-export CORE_UTILIZATION = 40
-
-# eul_csr has 5,821 ports, more than the pin slots around a die at 40 percent
-# utilization, so its die is made larger
-ifeq ($(UNIT),eul_csr)
-export CORE_UTILIZATION = 20
-endif
-
-# one condition engine of eul_gdl has 4,284 ports, run alone with a die of the
-# same kind
-ifeq ($(UNIT),eul_gdl_eng)
-export CORE_UTILIZATION = 10
-endif
-
-# the condition table of eul_gdl (Width 2944) has 8,853 ports
-ifeq ($(UNIT),eul_gdl_tbl)
-export CORE_UTILIZATION = 15
-endif
-
-# the reduced runs of eul_lnk and eul_cal keep every port of the full unit,
-# which needs a die perimeter of 691 um and 555 um
-ifeq ($(UNIT),eul_lnk)
-export CORE_UTILIZATION = 15
-endif
-ifeq ($(UNIT),eul_cal)
-export CORE_UTILIZATION = 30
-endif
-
-# the same holds for the reduced runs of eul_sum, eul_muo and eul_gdl_pair,
-# with 5,316, 3,588 and 4,039 pins and die perimeters of about 520 um,
-# 350 um and 390 um
-ifeq ($(UNIT),eul_sum)
-export CORE_UTILIZATION = 20
-endif
-ifeq ($(UNIT),eul_muo)
-export CORE_UTILIZATION = 30
-endif
-ifeq ($(UNIT),eul_gdl_pair)
-export CORE_UTILIZATION = 30
-endif
+# Units with many ports get a lower core utilization, because the pin slots
+# around a die at 40 percent do not hold their pins. The reduced runs of
+# eul_lnk, eul_cal, eul_sum, eul_muo and eul_gdl_pair keep every port of the
+# full unit.
+#   eul_csr       5,821 ports
+#   eul_gdl_eng   4,284 ports, one condition engine
+#   eul_gdl_tbl   8,853 ports, the condition table (Width 2944)
+#   eul_lnk       7,201 ports, a die perimeter of 691 um
+#   eul_cal       5,786 ports, a die perimeter of 555 um
+#   eul_sum       5,316 ports, about 520 um
+#   eul_muo       3,588 ports, about 350 um
+#   eul_gdl_pair  4,039 ports, about 390 um
+UTILIZATION_eul_csr = 20
+UTILIZATION_eul_gdl_eng = 10
+UTILIZATION_eul_gdl_tbl = 15
+UTILIZATION_eul_lnk = 15
+UTILIZATION_eul_cal = 30
+UTILIZATION_eul_sum = 20
+UTILIZATION_eul_muo = 30
+UTILIZATION_eul_gdl_pair = 30
+export CORE_UTILIZATION := $(or $(UTILIZATION_$(UNIT)),40)
 
 # The platform keeps every xp cell out, the hold buffers HB1xp67 to HB4xp67
 # too, and the hold repair then runs out of buffers, so the xp families are
