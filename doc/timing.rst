@@ -155,6 +155,16 @@ Areas are in square micrometres and slacks in picoseconds.
      - +68.6
      - 0
      - 0
+   * - ``eul_trk``
+     - full
+     - 34,782
+     - 4,214.7
+     - 936.3
+     - +911.7
+     - +7.5
+     - +56.7
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
@@ -163,8 +173,8 @@ algorithm unit of ``eul_gdl`` (truth table, fractional prescaler and mask
 of one algorithm) took 11 minutes. The run leaves out the other 63
 algorithm units and the wiring from the condition engines and the tables.
 
-The condition engine, the algorithm table and the reduced ``eul_jet`` were
-run on the RTL before ``eul_gdl`` and ``eul_gdl_pair`` were given their size
+The condition engine, the algorithm table, the reduced ``eul_jet`` and
+``eul_trk`` were run on the RTL before ``eul_gdl`` and ``eul_gdl_pair`` were given their size
 parameters, which leave the engine and the table unchanged. The engine run
 keeps every port of one engine, so its die is set by the pins (see Unit
 settings), and detailed routing of that die peaked at 8.9 GB on three
@@ -177,10 +187,14 @@ register files) took 88 minutes at a peak of 4.7 GB, most of it in
 detailed routing. It has 2,205 pins, and its die comes from the 15 percent
 core utilization that ``syn/config.mk`` sets for ``eul_gdl_tbl`` because of
 the condition table's pins. The reduced ``eul_jet``
-(23,861 cells after synthesis) took 1 h 43 min at a peak of 8.8 GB. Each
-of these runs used ``NUM_CORES=3`` (the table ``NUM_CORES=2``) on a machine
-shared with two other layouts. The hold slack left at BC after detailed
-routing was 3.5 to 8.1 ps of the 15 ps margin.
+(23,861 cells after synthesis) took 1 h 43 min at a peak of 8.8 GB. The
+full ``eul_trk`` (30,176 cells after synthesis) took 2 h 37 min of running
+time at a peak of 9.9 GB, of which detailed routing took 1 h 40 min. It was
+held for 21 minutes during global routing to keep the machine's memory
+free for the other runs. Each of these runs used ``NUM_CORES=3`` (the table
+and ``eul_trk`` ``NUM_CORES=2``) on a machine shared with two other layouts.
+The hold slack left at BC after detailed routing was 3.5 to 8.1 ps of the
+15 ps margin.
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
@@ -818,8 +832,10 @@ buffer and two hold buffers. The register file has a single timing view
 with a 50 ps hold time, which is read at both corners. At WC the clock
 reaches the macro 301 ps after the edge, later than the 300 ps minimum input
 delay plus about 94 ps of buffers, so these paths are worst at the slow
-corner. The hold repair of those settings did not close them: eight
-endpoints remained between −5.1 and −7.2 ps.
+corner. The hold repair of the earlier settings did not close them: eight
+endpoints remained between −5.1 and −7.2 ps after clock tree synthesis.
+With the hold buffers and the 15 ps margin, the routed ``eul_trk`` meets
+hold with +56.7 ps at WC and +7.5 ps at BC.
 
 Unit settings
 -------------
@@ -969,9 +985,6 @@ they exist, are given above.
      - full, ``Width 2944``
      - none
    * - ``eul_csr``
-     - full
-     - after clock tree synthesis
-   * - ``eul_trk``
      - full
      - after clock tree synthesis
    * - ``eul_srt`` (jet shape)
