@@ -5,10 +5,9 @@ The synthesized netlist is checked in two ways. Without ``GLS_UNIT`` both
 checks take the netlist that ``make synth`` writes for the whole block; with
 ``GLS_UNIT=<unit>`` one unit is synthesized on its own by the scripts of
 ``make synth``, with the parameters that ``eul_top`` gives its instance, so
-the three shapes of ``eul_srt`` are three netlists. Every unit has passed
-the reset check this way, and every unit but ``eul_gdl`` the ``smoke``
-test. The whole block has been synthesized, but neither check has been run
-on it (see `Whole block`_).
+the three shapes of ``eul_srt`` are three netlists. Every unit and sorter
+shape has passed both checks this way. On the whole netlist the reset
+check passes and ``smoke`` has not been run (see `Whole block`_).
 
 ``make gls GLS_UNIT=<unit>`` puts the unit's netlist in place of its
 instance in a copy of ``eul_top``, keeps the rest in RTL, and runs the
@@ -105,8 +104,9 @@ Results
 Measured on a machine shared with other builds, at a load of 10 to 34 on
 eight cores. Peak memory is that of the largest single process of either
 check, and the build time of ``make gls`` includes the compile of the RTL of
-the rest of the block. The row of ``eul_tcs`` and the build of ``eul_gdl`` were
-measured with the preparation above and one build job (``GLS_JOBS=1``).
+the rest of the block. The row of ``eul_tcs`` and the ``smoke`` run of ``eul_gdl`` were
+measured with the preparation above and one build job (``GLS_JOBS=1``),
+the latter with ``GLS_MEM_KB=8000000``.
 The other figures, the reset check of ``eul_gdl`` among them, are from the
 rules before that preparation (flat Verilator build at two jobs, Icarus on
 the netlist as Yosys wrote it), and have not been run again.
@@ -182,10 +182,10 @@ the netlist as Yosys wrote it), and have not been run again.
      - 1.5 GB
    * - ``eul_gdl``
      - 312,270
-     - not run, build stopped at the 6 GB limit
-     - stopped after 5 min in blocks (38 min flat)
      - pass
-     - 6 GB limit reached; 3.9 GB in the reset check
+     - 31 min in blocks (38 min flat, stopped at the 6 GB limit)
+     - pass
+     - 6.7 GB (3.9 GB in the reset check)
    * - ``eul_tcs``
      - 10,382
      - pass
@@ -205,19 +205,15 @@ the netlist as Yosys wrote it), and have not been run again.
      - pass
      - 1.4 GB
 
-``eul_gdl`` has not passed ``smoke``; its build has not ended. With the
-preparation, the Verilator runs of its six blocks below the unit's top
-ended (the largest, the pair unit of 55,835 cells, took 4 min 23 s), and
-each was compiled. The run of the unit's own top, 22,488 cells around 64
-instances of the algorithm block, 16 of the two engine blocks, the pair
-unit and the two tables, stopped with an allocation failure at limits of
-3, 4 and 6 GB; before that top was a block, the run of ``eul_top`` around
-it stopped at 2.5 GB. At 6 GB it held 3.1 GB from the link stage on and
-5.4 GB after the scope stage, 3 min 30 s in, and then stopped. Neither the
-cell count nor the block instances measured alone account for that memory.
-A run at an 8 GB limit, beside the 1.8 GB of the top's Verilator run, was
-to start with 12 GB free and was not started: from 07:58 to 08:40 the build
-machine had 1 to 8 GB available, polled every 30 s.
+``eul_gdl`` passes ``smoke`` when built in blocks, with ``GLS_MEM_KB`` at
+8,000,000. The Verilator runs of its six blocks below the unit's top take up
+to 4 min 23 s (the pair unit, 55,835 cells). The run of the unit's own top,
+22,488 cells around 64 instances of the algorithm block, 16 of the two engine
+blocks, the pair unit and the two tables, stops with an allocation failure
+at the default limit of 6 GB. At 8 GB it ended, and with its C++ compile
+took 31 min 25 s at a peak of 6.7 GB. Neither the cell count nor the block
+instances measured alone account for that memory. Linking took 4 s and the
+test 30 s.
 
 Every ``smoke`` run that passed checked 335 decisions and 91 records with no
 mismatch and no assertion. Each reset run took under five minutes. The
@@ -242,19 +238,19 @@ The preparation of that netlist (``make build/gls/netlist.v``) took 30 s and
 block run would be that of ``eul_cal``, whose 154,151 cells sit in one
 module apart from its table.
 
-Neither ``make gls-reset`` nor ``make gls`` has been run on the whole
-netlist:
+``make gls-reset GLS_MEM_KB=19000000`` passes on the whole netlist. The
+six control outputs are known in every cycle of reset and of the 48 cycles
+after it, and the ID register reads back through APB without an error. At
+least one bit of the data outputs (``l1a_xnum_o``, ``l1a_algo_o``,
+``m_axis_tdata_o``, ``prdata_o``) was unknown in each of those 48 cycles,
+which the check allows. The Icarus compile took 4 min 46 s at a peak of
+13.5 GB, after a first attempt stopped with an allocation failure at an
+11 GB limit, and the run took 4 min 26 s at 5.5 GB.
 
-* ``make gls-reset`` in Icarus needs about 15 GB: the reset run of
-  ``eul_gdl`` alone took 3.9 GB, 12.5 KB per cell, and the whole netlist
-  has 3.7 times its cells. It is started only with 16 GB as its limit and at
-  least 19 GB of memory free; beside three layout runs of 4 to 9 GB each,
-  the build machine had at most 12 GB available from 06:48, when the
-  netlist was written, to 08:45, and mostly 2 to 9 GB; 19 GB or more was
-  available only before 06:20, before the netlist existed.
-* ``make gls`` needs the Verilator run of ``eul_cal``'s block (flat, it
-  took about 4 GB in the unit check with the RTL around it) beside the top
-  run, which reads the whole 88 MB netlist, and some 37 block builds at one
-  job. That memory was not free either.
+``make gls`` has not been run on the whole netlist. It needs the Verilator
+run of ``eul_cal``'s block (flat, about 4 GB in the unit check with the RTL
+around it) beside the top run, which reads the whole 88 MB netlist, and some
+37 block builds, and the build machine did not have that memory free beside
+the layout runs.
 
 The limits of both checks are listed in ``doc/known_issues.rst``.

@@ -31,10 +31,10 @@ Targets not yet met or not yet measured
   been through the flow, because even its six-output shape (45,615 cells)
   did not fit the time available.
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
-  are ``eul_tcs``, ``eul_daq``, the muon-shaped ``eul_srt``, the reduced
-  ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine
+  are ``eul_tcs``, ``eul_daq``, ``eul_trk``, the muon-shaped ``eul_srt``,
+  the reduced ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine
   and the algorithm table. Still to be routed are ``eul_lnk``, ``eul_cal``,
-  ``eul_egc``, ``eul_sum``, ``eul_muo``, ``eul_trk``, ``eul_csr``, the jet
+  ``eul_egc``, ``eul_sum``, ``eul_muo``, ``eul_csr``, the jet
   and e/gamma sorters, and of ``eul_gdl`` the condition table, the pair
   unit and the reduced unit whole. Their hold figures, where they exist,
   are from clock tree synthesis with the earlier settings. A layout of
@@ -97,29 +97,20 @@ Targets not yet met or not yet measured
   does not close the induction, and abc pdr and Yices were slower than
   Bitwuzla. ``make test`` builds the harness with coverage from cold (665
   s), because the compiler cache of CI starts empty.
-* Neither gate-level check has been run on the whole netlist of
-  ``make synth`` (1,170,860 cells): not ``make gls-reset`` (Icarus, from X,
-  ``dv/gls/tb_reset.sv``), which needs about 15 GB, nor ``make gls`` (the
-  ``smoke`` test), whose Verilator build in 37 hierarchical blocks needs
-  the run of ``eul_cal``'s block, 154,151 cells in one module, beside the
-  run of the top. The build machine did not have that memory free beside
-  the layout runs: at most 12 GB were available from 06:48, when the
-  netlist was written, to 08:45. So the release criterion, one top-level
-  test on the synthesized netlist and every control output known after
-  reset from X in Icarus, is not met. It has been checked only unit by unit, each
+* The ``smoke`` test has not been run on the whole netlist of
+  ``make synth`` (1,170,860 cells), whose Verilator build in 37
+  hierarchical blocks needs the run of ``eul_cal``'s block, 154,151 cells in
+  one module, beside the run of the top. The build machine did not have
+  that memory free beside the layout runs. It has passed unit by unit, each
   unit's own netlist, synthesized by the same scripts, in place of its RTL
-  (``GLS_UNIT=<unit>``, ``doc/gate_level.rst``), and there ``smoke`` has
-  not passed with ``eul_gdl``.
-* The ``smoke`` test has not passed with the netlist of ``eul_gdl``
-  (312,270 cells), because its build has not ended. Built in hierarchical
-  blocks (``doc/gate_level.rst``), the Verilator run of the unit's own top,
-  22,488 cells around 83 block instances, stops with an allocation failure
-  at the 6 GB limit of ``GLS_MEM_KB``; what takes that memory is not known.
-  A run at an 8 GB limit, with the top's Verilator run of 1.8 GB beside
-  it, is started only with 12 GB free, and the build machine did not have
-  that from 07:58 to 08:40. The other 13 units and sorter shapes pass the
-  test, each with its own netlist in place of its RTL. Of these, only
-  ``eul_tcs`` has been run again since the build was split into blocks.
+  (``GLS_UNIT=<unit>``, ``doc/gate_level.rst``). The reset check from X
+  passes on the whole netlist.
+* The unit runs of ``smoke`` were made under two sets of rules.
+  ``eul_gdl`` and ``eul_tcs`` passed with the netlist built in hierarchical
+  blocks (``doc/gate_level.rst``), ``eul_gdl`` only with ``GLS_MEM_KB``
+  raised to 8,000,000, because the Verilator run of its own top takes
+  6.7 GB for reasons not found. The other 12 units and sorter shapes passed
+  with the flat build before it and have not been run in blocks.
 * The reset check drives a generic stimulus, so some control outputs stay
   at 0 throughout its 60 cycles and are shown known only at 0: the L1A and
   decision valid of ``eul_tcs``, the table acknowledges and copy-done of
