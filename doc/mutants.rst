@@ -363,10 +363,10 @@ The last run of ``make mutants`` was part of ``.ci/run`` on a clean clone,
 on two cores of the development machine (``taskset -c 0,1``, so
 ``MUTANT_JOBS=2``) with a cold compiler cache, while layout and gate-level
 runs used its other six cores. It ended with 26 killed, 3 equivalent, 0
-survived and 1 waived, with 3 rows removed, in 1,837 s of wall time. The
-cold base build of the top-level harness took 572 s, the proofs of
-``m16``, ``m09`` and ``m33`` 153 s, 899 s and 574 s, and every other row 7 to
-97 s. The times in the table below are wall times of an earlier run on a
+survived and 1 waived, with 3 rows removed, in 2,228 s of wall time. The
+cold base build of the top-level harness, with every unit a hierarchical
+block, took 834 s, and the proofs of ``m16``, ``m09`` and ``m33`` 200 s,
+1,284 s and 665 s. The times in the table below are wall times of an earlier run on a
 machine kept at a load of 20 to 30, in which the cold base build took
 1,227 s and each base build of a unit testbench 95 to 204 s. The proofs
 were timed by their own tools.
