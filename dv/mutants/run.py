@@ -7,6 +7,7 @@ unmutated copy is never a kill.
 """
 
 import argparse
+import functools
 import glob
 import hashlib
 import json
@@ -344,10 +345,16 @@ def hier_blocks(workdir):
     return blocks
 
 
+@functools.lru_cache(maxsize=None)
+def top_code(obj):
+    """the top's generated code in a finished build, read once per build"""
+    return "".join(open(f, errors="replace").read() for f in sorted(glob.glob(os.path.join(obj, "Vdut*.cpp"))))
+
+
 def called_blocks(obj, blocks):
     """the blocks whose library the top's generated code calls"""
-    top_code = "".join(open(f, errors="replace").read() for f in glob.glob(os.path.join(obj, "Vdut*.cpp")))
-    return [b for b in blocks if "%s_protectlib_create" % b in top_code]
+    code = top_code(obj)
+    return [b for b in blocks if "%s_protectlib_create" % b in code]
 
 
 def block_library(workdir, block):
