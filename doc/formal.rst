@@ -19,8 +19,8 @@ induction at a small k. These are proved like the properties. A proof in
 nothing about longer traces. The proofs run on yosys-smtbmc with Yices,
 except ``csr_copy``, ``daq_flow``, ``daq_order``, ``daq_order_cover``,
 ``lnk_lane_lock``, ``rate_wrap`` and ``swap_cal_copy``, which are much
-faster on Bitwuzla. ``swap_cal_copy`` and ``swap_gdl_copy`` map the RAM
-models to flip-flops (``memory_map``) before the proof. Each ``.sby`` file
+faster on Bitwuzla. ``daq_order``, ``daq_order_cover``, ``swap_cal_copy``
+and ``swap_gdl_copy`` map the RAM models to flip-flops (``memory_map``) before the proof. Each ``.sby`` file
 names its engine.
 
 Every property is also written as a concurrent assertion in its unit with the

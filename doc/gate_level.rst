@@ -20,9 +20,9 @@ delays.
 Icarus with the ASAP7 RVT cell models and the behavioural RAM models, whose
 contents and read registers start unknown. Reset is held for six cycles with
 every input at a known value, and the test runs 60 cycles after its release.
-Every one-bit output of the unit whose name marks it as a valid, ready,
-strobe, last, done, busy, acknowledge, request, accept, error, clear, copy or
-swap is checked for a known value before the first clock edge, in every
+Every output field of the unit outside arrays whose name ends in valid,
+ready, start, strobe, last, done, busy, ack, req, accept, slverr, resync,
+clear, clr, copy or swap is checked for a known value before the first clock edge, in every
 cycle of reset and in every cycle after it.
 
 ``make gls`` and ``make gls-reset`` without ``GLS_UNIT`` run the same two

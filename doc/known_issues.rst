@@ -118,9 +118,11 @@ Targets not yet met or not yet measured
   at 0 throughout its 60 cycles and are shown known only at 0: the L1A and
   decision valid of ``eul_tcs``, the table acknowledges and copy-done of
   ``eul_cal`` and ``eul_gdl``, the strobes of ``eul_csr``, the sums valid of
-  ``eul_sum`` and the link ready of ``eul_lnk``. Neither check covers the
-  reset synchronizer of ``eul_top``, the paths between units, or the valid
-  bits of candidates and list entries inside arrays. The ``smoke`` runs use
+  ``eul_sum`` and the link ready of ``eul_lnk``. Neither unit check covers
+  the reset synchronizer of ``eul_top`` or the paths between units; the
+  reset check of the whole netlist covers them only through its six
+  top-level control outputs and the ID register read. No reset check looks
+  at the valid bits of candidates and list entries inside arrays. The ``smoke`` runs use
   two-state cell models without delays.
 
 Design notes that a user should know

@@ -94,8 +94,8 @@ columns. It was committed before any mutant was run.
      - the test that must catch the fault, as ``name/seed``
    * - ``note``
      - ``removed: build error`` or ``removed: line gone`` for a row that has
-       left, ``waived:`` with the reason, ``eqy <module>:`` with the reason
-       for a mutant proved equivalent, or a plain remark such as the test
+       left, ``waived:`` with the reason, ``eqy <module>:`` or
+       ``sby <harness>:`` with the reason for a mutant proved equivalent, or a plain remark such as the test
        that a mutant first survived
 
 A row leaves the set of mutants only if it does not build or its line is
@@ -366,7 +366,7 @@ runs used its other six cores. It ended with 26 killed, 3 equivalent, 0
 survived and 1 waived, with 3 rows removed, in 2,228 s of wall time. The
 cold base build of the top-level harness, with every unit a hierarchical
 block, took 834 s, and the proofs of ``m16``, ``m09`` and ``m33`` 200 s,
-1,284 s and 665 s. The times in the table below are wall times of an earlier run on a
+1,284 s and 665 s. The times in the results table at the end are wall times of a run on a
 machine kept at a load of 20 to 30, in which the cold base build took
 1,227 s and each base build of a unit testbench 95 to 204 s. The proofs
 were timed by their own tools.
@@ -376,7 +376,7 @@ were timed by their own tools.
    :widths: 30 35 35
 
    * - Proof
-     - Before, wall time of the earlier run
+     - Before, wall time in the 5,052 s CI run
      - Now, processor time
    * - ``m16``, ``eqy`` on ``eul_jet``
      - 956 s, 4,636 partitions
@@ -391,8 +391,8 @@ were timed by their own tools.
 
 The ``prove`` task of ``muo_equiv`` is unchanged. Most of its time goes to
 the base case at the fourth step, because the same task at depth 3 passed
-its base case in 7 s. A top-level mutant took 8 to 76 s (50 to 73 s for a
-unit in the top) and a unit testbench mutant 41 to 151 s, where ``m10``,
+its base case in 7 s. In that loaded run a top-level mutant took 8 to 76 s (50 to 73 s for a
+unit that the top still held) and a unit testbench mutant 41 to 151 s, where ``m10``,
 ``m12`` and ``m27`` now run on the ``eul_lnk`` testbench.
 
 After every unit became a hierarchical block, ``dv/mutants/run.py --jobs

@@ -92,7 +92,7 @@ all 76 lanes against its own lane reference, written from the specification.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins | at most 100, constant | `make test` |
-| regression | 122 top-level runs of 31 tests on the build with coverage, the harness build and 6 unit testbenches: 129 passed, 0 failed | all pass | `make test` |
+| regression | 122 top-level runs of 31 tests on the build with coverage, the harness build, 5 unit testbenches and the model's self-test (`make test-model`): 129 passed, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
 | line and branch coverage, after exclusions | 99.9% of lines (759/760), 100.0% of branches (950/950); every unit at 90% or above (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
 | cover points of the test plan | 31 of 31 hit, including a pair condition true | all hit | `make coverage` |
