@@ -251,8 +251,8 @@ Results
 -------
 
 Measured by ``make coverage COVERAGE_JOBS=2`` on the 122 runs of the
-regression list, all of which passed. After the exclusions below, 758 of
-759 line points (99.9%) and 949 of 949 branch points (100.0%) are hit, and
+regression list, all of which passed. After the exclusions below, 759 of
+760 line points (99.9%) and 950 of 950 branch points (100.0%) are hit, and
 all 31 required cover points are hit. Every unit meets 90% of its lines and
 of its branches. ``eul_top`` is not measured, for the reason given under
 What is counted.
@@ -340,23 +340,23 @@ What is counted.
      - 100.0%
      - 0
    * - ``eul_sum_ht``
-     - 27/27
+     - 28/28
      - 100.0%
      - 44/44
      - 100.0%
-     - 0
+     - 1
    * - ``eul_sum``
      - 26/26
      - 100.0%
-     - 34/34
+     - 35/35
      - 100.0%
-     - 4
+     - 5
    * - ``eul_muo``
      - 29/29
      - 100.0%
      - 44/44
      - 100.0%
-     - 4
+     - 5
    * - ``eul_srt_row``
      - 51/51
      - 100.0%
@@ -416,7 +416,7 @@ What is counted.
      - 100.0%
      - 46/46
      - 100.0%
-     - 5
+     - 6
    * - ``eul_tcs_rules``
      - 14/14
      - 100.0%
@@ -460,11 +460,11 @@ What is counted.
      - -
      - 15
    * - total
-     - 758/759
+     - 759/760
      - 99.9%
-     - 949/949
+     - 950/950
      - 100.0%
-     - 163
+     - 167
 
 The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
 Only the top-level regression list is run.
@@ -506,6 +506,27 @@ one line.
      - the shift loop of ``sums_q``
      - 1
      - ``SumHold`` is 1 with the package timing, so the loop body is empty.
+   * - ``eul_gdl``
+     - the loop over the engines not built
+     - 1
+     - Every engine is built at the default ``NumBuiltEngines``, so the loop
+       body is empty. The parameter is set below its default only for a
+       reduced layout run.
+   * - ``eul_sum``
+     - the zero arm of ``col_lat_q[c] <= ColBuilt[c] ? ...``
+     - 1
+     - Every column is built at the default ``NumBuiltGroups``, so the zero
+       of a column not built is never taken.
+   * - ``eul_sum_ht``
+     - the loop over the jet slots not built
+     - 1
+     - Every jet slot is built at the default ``NumBuiltJets``, so the loop
+       body is empty.
+   * - ``eul_muo``
+     - the loop over the muon lanes not built
+     - 1
+     - Every muon lane is built at the default ``NumBuiltMuoLanes``, so the
+       loop body is empty.
    * - ``eul_gdl_eng``
      - ``else`` of ``i < NumEgSorted`` and ``i < NumJetSorted``
      - 2
