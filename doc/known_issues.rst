@@ -87,19 +87,20 @@ Targets not yet met or not yet measured
   crossing. Their update goes from the read data of the register file
   through a 32-bit incrementer into its write port in one cycle. The routed
   ``eul_tcs`` meets setup with +838 ps at WC with this path in it.
-* ``.ci/run`` took 4,050 s (67 min 30 s) on a clean clone, on two cores of
+* ``.ci/run`` took 2,237 s (37 min 17 s) on a clean clone, on two cores of
   the development machine (``taskset -c 0,1``) with an empty HOME, while
-  two layouts, a gate-level build and the 13.5 GB Icarus compile of the
-  whole netlist used its other six cores. That misses the limit of one hour
-  in this measurement, where the run before it, on the same kind of loaded
-  machine, took 57 min 19 s. ``make mutants`` took 2,228 s of it, most of
-  that in the proofs of ``m09`` and ``m33`` (1,284 s and 665 s) and the
-  cold base build of the mutant harness (834 s). Nearly all of the proof
-  time is the base case at the fourth step of ``muo_equiv``. Depth 3 does
-  not close the induction, and abc pdr and Yices were slower than
-  Bitwuzla. ``make test`` builds the harness with coverage from cold (719
-  s), because the compiler cache of CI starts empty. The time has not been
-  measured on an otherwise idle machine.
+  three layouts used its other six cores. That is under the limit of one
+  hour and misses the aim of half an hour. The run before it, on the same
+  machine with two layouts, a gate-level build and the 13.5 GB Icarus
+  compile of the whole netlist beside it, took 67 min 30 s, so the time
+  depends on the load of the other cores. ``make mutants`` took 1,174 s of
+  the last run, most of that in the cold base build of the mutant harness
+  (452 s) and the proofs of ``m09`` and ``m33`` (641 s and 316 s). Nearly
+  all of the proof time is the base case at the fourth step of
+  ``muo_equiv``. Depth 3 does not close the induction, and abc pdr and
+  Yices were slower than Bitwuzla. ``make test`` builds the harness with
+  coverage from cold (380 s), because the compiler cache of CI starts
+  empty. The time has not been measured on an otherwise idle machine.
 * The ``smoke`` test has not been run on the whole netlist of
   ``make synth`` (1,170,860 cells), whose Verilator build in 37
   hierarchical blocks needs the run of ``eul_cal``'s block, 154,151 cells in

@@ -97,8 +97,8 @@ all 76 lanes against its own lane reference, written from the specification.
 | line and branch coverage, after exclusions | 99.9% of lines (759/760), 100.0% of branches (950/950); every unit at 90% or above (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
 | cover points of the test plan | 31 of 31 hit, including a pair condition true | all hit | `make coverage` |
 | formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
-| mutants (deliberate test bugs on copies of the RTL) | of 30 active rows: 26 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 2,228 s on two cores in the CI run, every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 132 passed, 0 failed in 67 min 30 s on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) while layout and gate-level runs used the other six, 37 min of it `make mutants` and the harness build 12 min; over the hour in this measurement (known issues) | under an hour on two cores, aim half an hour | `.ci/run` |
+| mutants (deliberate test bugs on copies of the RTL) | of 30 active rows: 26 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 1,174 s on two cores in the CI run, every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
+| CI run | 132 passed, 0 failed in 37 min 17 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) while three layouts used the other six, 20 min of it `make mutants` and the cold harness build with coverage 6 min 20 s; the half-hour aim is missed (known issues) | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 124,525 (pair conditions add 10,863 in `eul_gdl`, rate counters 206 in `eul_tcs`) | under 150,000 | `make synth` |
 | area | 174,913 µm² (153,048 µm² standard cells, 21,865 µm² in 214 RAM macros) | least area | `make synth` |
 | setup at 2.5 ns before placement, data pins only | met by every unit, least slack 828 ps (`eul_csr`, `paddr_i` to `prdata_o`); buffer trees not counted | 400 MHz | `make synth` |
