@@ -25,18 +25,18 @@ Targets not yet met or not yet measured
   The worst path of the reduced ``eul_lnk`` (+233.5 ps, ``lane_en_i``
   through the link-ready AND) already passes all 76 enable bits through the
   AND, and only the lock registers of the lanes not built are left out.
-  ``eul_gdl`` was run by its sub-units, the pair unit after clock tree
-  synthesis (+680.5 ps) and one engine, one algorithm unit and the
-  algorithm table routed, which leave out the wiring between them. The e/gamma sorter has not
+  ``eul_gdl`` was run by its sub-units, the pair unit at three of its
+  seven lanes, one engine, one algorithm unit and the algorithm table
+  routed, which leave out the wiring between them. The e/gamma sorter has not
   been through the flow, because even its six-output shape (45,615 cells)
   did not fit the time available.
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
   are ``eul_tcs``, ``eul_daq``, ``eul_trk``, the muon-shaped ``eul_srt``,
-  the reduced ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine
-  and the algorithm table. Still to be routed are ``eul_lnk``, ``eul_cal``,
+  the reduced ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine,
+  the algorithm table and the reduced pair unit. Still to be routed are ``eul_lnk``, ``eul_cal``,
   ``eul_egc``, ``eul_sum``, ``eul_muo``, ``eul_csr``, the jet
-  and e/gamma sorters, and of ``eul_gdl`` the condition table, the pair
-  unit and the reduced unit whole. Their hold figures, where they exist,
+  and e/gamma sorters, and of ``eul_gdl`` the condition table and the
+  reduced unit whole. Their hold figures, where they exist,
   are from clock tree synthesis with the earlier settings. A layout of
   15,000 to 30,000 instances takes one to two hours, and its detailed
   routing 5 to 9 GB, so no more than two fit beside each other on the
@@ -50,7 +50,7 @@ Targets not yet met or not yet measured
   ``syn/config.mk`` now allows them and repairs with a 15 ps margin, and
   hold buffers make up about 13% of the instances of ``eul_tcs`` and ``eul_daq``.
 * The reduced layout sizes of the e/gamma sorter, ``eul_sum``,
-  ``eul_muo``, ``eul_gdl_pair`` and ``eul_gdl`` are chosen
+  ``eul_muo`` and ``eul_gdl`` are chosen
   (``doc/timing.rst``, Reduced runs) and not yet run through the flow.
 * ``make pnr-report`` counts a net as unrouted only when it has no wire at
   all, so a partly routed, broken net is left to the router's own DRC count.

@@ -165,6 +165,16 @@ Areas are in square micrometres and slacks in picoseconds.
      - +56.7
      - 0
      - 0
+   * - ``eul_gdl_pair``
+     - reduced (``NumBuiltLanes 3``)
+     - 39,293
+     - 4,565.5
+     - 0
+     - +727.9
+     - +7.0
+     - +74.8
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
@@ -195,6 +205,13 @@ free for the other runs. Each of these runs used ``NUM_CORES=3`` (the table
 and ``eul_trk`` ``NUM_CORES=2``) on a machine shared with two other layouts.
 The hold slack left at BC after detailed routing was 3.5 to 8.1 ps of the
 15 ps margin.
+
+The reduced pair unit (``eul_gdl_pair`` with ``NumBuiltLanes 3``, 23,888
+cells after synthesis) was run on the RTL of the current tree with
+``RUN=eul_gdl_pair_reduced``. It took 53 minutes of wall time at a peak of
+11.1 GB, 39 minutes of it in detailed routing, on three cores beside two
+other layouts. Its core utilization of 30 percent, set for its 4,039 pins,
+placed every pin.
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
@@ -751,7 +768,6 @@ The sizes are chosen and not yet run through the flow. The runs are::
    make pnr UNIT=eul_srt RUN=eul_srt_eg_reduced PARAMS="NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
    make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"
    make pnr UNIT=eul_muo RUN=eul_muo_reduced PARAMS="NumBuiltMuoLanes 2"
-   make pnr UNIT=eul_gdl_pair RUN=eul_gdl_pair_reduced PARAMS="NumBuiltLanes 3"
    make pnr UNIT=eul_gdl RUN=eul_gdl_reduced PARAMS="NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1"
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
@@ -760,8 +776,9 @@ The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 ``eul_sum``, ``eul_muo`` and ``eul_gdl_pair`` have 5,316, 3,588 and 4,039
 pins. At 40 percent their dies would hold about 4,000, 3,200 and 3,800 pin
 positions by the cell area of ``make synth-unit`` and the pin spacing of
-``eul_csr``, so they are given 20, 30 and 30 percent. These three settings
-are estimates and have not been tried in the flow.
+``eul_csr``, so they are given 20, 30 and 30 percent. The setting of
+``eul_gdl_pair`` has been taken through the flow (Routed results). Those of
+``eul_sum`` and ``eul_muo`` are estimates not yet tried.
 
 Stages measured
 ---------------
