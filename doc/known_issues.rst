@@ -18,7 +18,9 @@ Targets not yet met or not yet measured
   the least (``eul_csr``, from ``paddr_i``). After placement and clock tree
   synthesis (``make pnr UNIT=<unit>``, ``doc/timing.rst``), ``eul_tcs``,
   ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
-  setup at 2.5 ns, and ``eul_muo`` meets it after global placement.
+  setup at 2.5 ns. ``eul_muo`` meets it routed with two of its four muon
+  lanes, by +213 ps from the input ``st_row_i`` into the isolation sum,
+  the least slack of the routed units.
   ``eul_lnk``, ``eul_cal``, ``eul_egc`` and the jet sorter meet
   it in runs with fewer columns, blocks, lanes or list entries than the full
   unit, which leave out the area, wire length and buffer trees of the rest.
@@ -33,8 +35,9 @@ Targets not yet met or not yet measured
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
   are ``eul_tcs``, ``eul_daq``, ``eul_trk``, the muon-shaped ``eul_srt``,
   the reduced ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine,
-  the algorithm table and the reduced pair unit. Still to be routed are ``eul_lnk``, ``eul_cal``,
-  ``eul_egc``, ``eul_sum``, ``eul_muo``, ``eul_csr``, the jet
+  the algorithm table and the reduced pair unit, and the reduced ``eul_muo``.
+  Still to be routed are ``eul_lnk``, ``eul_cal``,
+  ``eul_egc``, ``eul_sum``, ``eul_csr``, the jet
   and e/gamma sorters, and of ``eul_gdl`` the condition table and the
   reduced unit whole. Their hold figures, where they exist,
   are from clock tree synthesis with the earlier settings. A layout of
@@ -49,8 +52,8 @@ Targets not yet met or not yet measured
   repair run out of buffers (RSZ-0060) in the earlier runs.
   ``syn/config.mk`` now allows them and repairs with a 15 ps margin, and
   hold buffers make up about 13% of the instances of ``eul_tcs`` and ``eul_daq``.
-* The reduced layout sizes of the e/gamma sorter, ``eul_sum``,
-  ``eul_muo`` and ``eul_gdl`` are chosen
+* The reduced layout sizes of the e/gamma sorter, ``eul_sum`` and
+  ``eul_gdl`` are chosen
   (``doc/timing.rst``, Reduced runs) and not yet run through the flow.
 * ``make pnr-report`` counts a net as unrouted only when it has no wire at
   all, so a partly routed, broken net is left to the router's own DRC count.
@@ -63,9 +66,9 @@ Targets not yet met or not yet measured
   from the timebase. The gain multiply with saturation of ``eul_cal`` has
   +1,126 ps.
 * In ``eul_muo`` the pair closeness compares and the three super-towers of
-  a muon each share one stage since the area savings. ``make synth`` gives
-  the unit positive setup slack before placement, and its placed result was
-  taken before these changes.
+  a muon each share one stage since the area savings. The routed run with
+  two of the four muon lanes meets setup at WC with +213 ps, the least
+  slack of the routed units. The full unit has not been routed.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
   by ``make synth``. The block total (124,525, with pair conditions

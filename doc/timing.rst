@@ -175,6 +175,16 @@ Areas are in square micrometres and slacks in picoseconds.
      - +74.8
      - 0
      - 0
+   * - ``eul_muo``
+     - reduced (``NumBuiltMuoLanes 2``)
+     - 29,033
+     - 3,068.4
+     - 0
+     - +213.0
+     - +9.7
+     - +89.8
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
@@ -211,7 +221,19 @@ cells after synthesis) was run on the RTL of the current tree with
 ``RUN=eul_gdl_pair_reduced``. It took 53 minutes of wall time at a peak of
 11.1 GB, 39 minutes of it in detailed routing, on three cores beside two
 other layouts. Its core utilization of 30 percent, set for its 4,039 pins,
-placed every pin.
+placed every pin. Its worst setup path runs from the low product register
+of lane 2 (``low4_q``) to the output stage register (``stage_q``).
+
+The reduced ``eul_muo`` (``NumBuiltMuoLanes 2``, 21,059 cells after
+synthesis) was run in the same way with ``RUN=eul_muo_reduced``, on the RTL
+with the area savings, in which the pair closeness compares and the three
+super-towers of a muon each share one stage. It took 1 h 18 min at a peak of
+9.0 GB, 63 minutes of it in detailed routing. Its core utilization of 30
+percent placed its 3,588 pins. Its worst setup path, +213.0 ps at WC, runs
+from the input ``st_row_i`` through the three-column super-tower select and
+the isolation add into ``sum_q``, and starts 750 ps into the cycle by the
+input delay of the constraints. This is the least setup slack of the units
+routed so far.
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
@@ -767,7 +789,6 @@ The sizes are chosen and not yet run through the flow. The runs are::
 
    make pnr UNIT=eul_srt RUN=eul_srt_eg_reduced PARAMS="NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
    make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"
-   make pnr UNIT=eul_muo RUN=eul_muo_reduced PARAMS="NumBuiltMuoLanes 2"
    make pnr UNIT=eul_gdl RUN=eul_gdl_reduced PARAMS="NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1"
 
 The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
@@ -776,9 +797,9 @@ The reduced ``eul_lnk`` and ``eul_cal`` keep every port of the full unit,
 ``eul_sum``, ``eul_muo`` and ``eul_gdl_pair`` have 5,316, 3,588 and 4,039
 pins. At 40 percent their dies would hold about 4,000, 3,200 and 3,800 pin
 positions by the cell area of ``make synth-unit`` and the pin spacing of
-``eul_csr``, so they are given 20, 30 and 30 percent. The setting of
-``eul_gdl_pair`` has been taken through the flow (Routed results). Those of
-``eul_sum`` and ``eul_muo`` are estimates not yet tried.
+``eul_csr``, so they are given 20, 30 and 30 percent. The settings of
+``eul_gdl_pair`` and ``eul_muo`` have been taken through the flow (Routed
+results). That of ``eul_sum`` is an estimate not yet tried.
 
 Stages measured
 ---------------
