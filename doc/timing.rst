@@ -895,6 +895,18 @@ width as its parameter, 2,944 bits for the condition table and 728 bits for
 the algorithm table. The condition table has 8,853 ports, so
 ``syn/config.mk`` gives ``eul_gdl_tbl`` a core utilization of 15 percent.
 
+The first run of the condition table
+(``make pnr UNIT=eul_gdl_tbl RUN=eul_gdl_tbl_cond PARAMS="Width 2944"``)
+was stopped in global routing. The macro placer had packed its 64 register
+files (``fakeregfile_32x46``) into a grid on the left of the 227 um die,
+with the 2 um halo of every unit, so the channels between them were 4 um
+wide. Global routing still had 11,117 overflowing cells after 10 of its 30
+extra iterations (12,243 after 5), nearly all horizontal and in the macro
+grid, and had taken 68 minutes of running time, so it was stopped after
+13 iterations. ``syn/config.mk`` now gives ``eul_gdl_tbl`` a halo of 6 um.
+The algorithm table in Routed results, with 16 register files, was run
+with the 2 um halo before this setting.
+
 ``eul_gdl`` by sub-units
 ------------------------
 

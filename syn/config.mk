@@ -27,7 +27,12 @@ EUL_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
 	fakeregfile_32x46 fakeregfile_64x64 fakeregfile_128x64
 export ADDITIONAL_LEFS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
-export MACRO_PLACE_HALO = 2 2
+# The condition table of eul_gdl (eul_gdl_tbl, Width 2944) places 64
+# register files. With 2 um halos the channels between them are 4 um wide,
+# and global routing of its row nets through them did not converge, so the
+# table gets 6 um halos.
+HALO_eul_gdl_tbl = 6 6
+export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow and fast corners
