@@ -35,10 +35,9 @@ Targets not yet met or not yet measured
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
   are ``eul_tcs``, ``eul_daq``, ``eul_trk``, the muon-shaped ``eul_srt``,
   the reduced ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine,
-  the algorithm table and the reduced pair unit, and the reduced ``eul_muo``.
-  Still to be routed are ``eul_lnk``, ``eul_cal``,
-  ``eul_egc``, ``eul_sum``, ``eul_csr``, the jet
-  and e/gamma sorters, and of ``eul_gdl`` the condition table and the
+  the algorithm table and the reduced pair unit, the reduced ``eul_muo`` and
+  the reduced jet sorter. Still to be routed are ``eul_lnk``, ``eul_cal``,
+  ``eul_egc``, ``eul_sum``, ``eul_csr``, the e/gamma sorter, and of ``eul_gdl`` the condition table and the
   reduced unit whole. Their hold figures, where they exist,
   are from clock tree synthesis with the earlier settings. A layout of
   15,000 to 30,000 instances takes one to two hours, and its detailed

@@ -185,6 +185,16 @@ Areas are in square micrometres and slacks in picoseconds.
      - +89.8
      - 0
      - 0
+   * - ``eul_srt``
+     - jet shape, reduced (``NumIn 16 NumOut 6 NumInRows 10 ItemW 26 KeyW 16 OutCycle 23``)
+     - 33,356
+     - 4,223.9
+     - 0
+     - +1,052.9
+     - +8.6
+     - +78.3
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
@@ -234,6 +244,12 @@ from the input ``st_row_i`` through the three-column super-tower select and
 the isolation add into ``sum_q``, and starts 750 ps into the cycle by the
 input delay of the constraints. This is the least setup slack of the units
 routed so far.
+
+The jet sorter at six list entries (``RUN=eul_srt_jet_reduced``, 28,258
+cells after synthesis) took 1 h 26 min at a peak of 10.7 GB, 70 minutes of
+it in detailed routing. Its worst setup path runs from the row register
+(``u_row.row_o``) into the first compare stage of the merge
+(``m1_above_q``).
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
