@@ -29,19 +29,18 @@ Targets not yet met or not yet measured
   AND, and only the lock registers of the lanes not built are left out.
   ``eul_gdl`` was run by its sub-units, the pair unit at three of its
   seven lanes, one engine, one algorithm unit and the algorithm table
-  routed, which leave out the wiring between them. The e/gamma sorter has not
-  been through the flow, because even its six-output shape (45,615 cells)
-  did not fit the time available.
+  routed, which leave out the wiring between them. The e/gamma sorter is
+  routed at 20 of its 32 inputs and 6 of its 12 list entries.
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
   are ``eul_tcs``, ``eul_daq``, ``eul_trk``, the muon-shaped ``eul_srt``,
   the reduced ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine,
   the algorithm table and the reduced pair unit, the reduced ``eul_muo`` and
-  the reduced jet sorter. Still to be routed are ``eul_lnk``, ``eul_cal``,
-  ``eul_egc``, ``eul_sum``, ``eul_csr``, the e/gamma sorter, and of ``eul_gdl`` the condition table and the
+  the reduced jet and e/gamma sorters. Still to be routed are ``eul_lnk``, ``eul_cal``,
+  ``eul_egc``, ``eul_sum``, ``eul_csr`` and, of ``eul_gdl``, the condition table and the
   reduced unit whole. Their hold figures, where they exist,
   are from clock tree synthesis with the earlier settings. A layout of
-  15,000 to 30,000 instances takes one to two hours, and its detailed
-  routing 5 to 9 GB, so no more than two fit beside each other on the
+  15,000 to 40,000 instances takes one to two hours, and its detailed
+  routing 5 to 11 GB, so no more than two fit beside each other on the
   build machine.
 * Hold repair needs many buffers. The 50 ps clock uncertainty of
   ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
@@ -51,8 +50,7 @@ Targets not yet met or not yet measured
   repair run out of buffers (RSZ-0060) in the earlier runs.
   ``syn/config.mk`` now allows them and repairs with a 15 ps margin, and
   hold buffers make up about 13% of the instances of ``eul_tcs`` and ``eul_daq``.
-* The reduced layout sizes of the e/gamma sorter, ``eul_sum`` and
-  ``eul_gdl`` are chosen
+* The reduced layout sizes of ``eul_sum`` and ``eul_gdl`` are chosen
   (``doc/timing.rst``, Reduced runs) and not yet run through the flow.
 * ``make pnr-report`` counts a net as unrouted only when it has no wire at
   all, so a partly routed, broken net is left to the router's own DRC count.

@@ -195,6 +195,16 @@ Areas are in square micrometres and slacks in picoseconds.
      - +78.3
      - 0
      - 0
+   * - ``eul_srt``
+     - e/gamma shape, reduced (``NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22``)
+     - 33,686
+     - 4,318.9
+     - 0
+     - +1,069.3
+     - +9.8
+     - +73.4
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
@@ -250,6 +260,15 @@ cells after synthesis) took 1 h 26 min at a peak of 10.7 GB, 70 minutes of
 it in detailed routing. Its worst setup path runs from the row register
 (``u_row.row_o``) into the first compare stage of the merge
 (``m1_above_q``).
+
+The e/gamma sorter at 20 inputs and six list entries
+(``RUN=eul_srt_eg_reduced``, 27,773 cells after synthesis) took 1 h 30 min
+at a peak of 10.7 GB, 74 minutes of it in detailed routing. Its worst setup
+path runs from the input ``in_item_i`` through the all-pairs compare of the
+row stage into ``u_row.s1_above_q``. The two sorters ran side by side
+with the condition table of ``eul_gdl`` and the reduced ``eul_egc``, and
+the pre-route stages of those two were paused for memory while the sorters
+were in detailed routing.
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
@@ -803,7 +822,6 @@ same scripts.
 
 The sizes are chosen and not yet run through the flow. The runs are::
 
-   make pnr UNIT=eul_srt RUN=eul_srt_eg_reduced PARAMS="NumIn 20 NumOut 6 NumInRows 10 ItemW 24 KeyW 12 OutCycle 22"
    make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"
    make pnr UNIT=eul_gdl RUN=eul_gdl_reduced PARAMS="NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1"
 
