@@ -42,6 +42,18 @@ Targets not yet met or not yet measured
   15,000 to 40,000 instances takes one to two hours, and its detailed
   routing 5 to 11 GB, so no more than two fit beside each other on the
   build machine.
+* The condition table of ``eul_gdl`` (``eul_gdl_tbl`` with ``Width 2944``,
+  8,853 ports and 64 register files) is not routed after two runs
+  (``make pnr UNIT=eul_gdl_tbl RUN=eul_gdl_tbl_cond PARAMS="Width 2944"``).
+  In the first, global routing did not converge through the 4 um channels
+  between the register files. With the 6 um halo that ``syn/config.mk``
+  now sets, global routing converged, and its best figures, after global
+  route, are +468.3 ps of setup slack at WC and +15.2 ps and +21.0 ps of
+  hold slack at BC and WC (``doc/timing.rst``, Unit settings). Its detailed
+  routing grew to 19.0 GB at 30 percent of its first pass and was stopped,
+  because the build machine has 24 GB. Not yet tried: a die with fewer pins
+  per edge length (a lower utilization) or the table split into smaller
+  runs.
 * Hold repair needs many buffers. The 50 ps clock uncertainty of
   ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
   50 ps hold time, so about 2,000 endpoints of a unit need 20 to 70 ps of

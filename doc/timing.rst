@@ -941,6 +941,18 @@ grid, and had taken 68 minutes of running time, so it was stopped after
 The algorithm table in Routed results, with 16 register files, was run
 with the 2 um halo before this setting.
 
+The second run, with the 6 um halo, left 75 overflowing cells after 5
+extra iterations of global routing and 7 after 10, and global routing
+ended without overflow after 12. Read from ``5_1_grt.odb`` with
+global-route parasitics, the table has 41,428 instances and meets setup
+at WC with +468.3 ps and hold with +15.2 ps at BC and +21.0 ps at WC.
+Detailed routing did not fit the memory of the build machine (24 GB): its
+first pass took 8.5 GB at 10 percent, 15.2 GB at 20 percent and 19.0 GB at
+30 percent of the die, and it was stopped there, while a second layout
+beside it had been stopped by the kernel for lack of memory. The condition
+table is the one layout of the units and sub-units that has not reached a
+routed result after two runs (known issues).
+
 ``eul_gdl`` by sub-units
 ------------------------
 
