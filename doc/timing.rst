@@ -953,6 +953,17 @@ beside it had been stopped by the kernel for lack of memory. The condition
 table is the one layout of the units and sub-units that has not reached a
 routed result after two runs (known issues).
 
+The first run of the reduced ``eul_cal``
+(``make pnr UNIT=eul_cal RUN=eul_cal_reduced PARAMS="NumBuiltCols 4"``)
+stopped in global routing with GRT-0116: 75 cells still overflowed after
+the 30 extra iterations, nearly all in the lower left of its 146 um die,
+where the macro placer had packed its register files into a grid with 4 um
+channels, as in the condition table of ``eul_gdl``. The floorplan stage
+stores the flow's layer adjustment of 0.5 in the database, so
+``syn/config.mk`` gives ``eul_cal`` a hook before global route
+(``syn/grt_eul_cal.tcl``) that sets it to 0.4 for layers M2 to M7. The
+second run was started again from the clock-tree database.
+
 ``eul_gdl`` by sub-units
 ------------------------
 

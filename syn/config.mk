@@ -33,6 +33,14 @@ export ADDITIONAL_LIBS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 # table gets 6 um halos.
 HALO_eul_gdl_tbl = 6 6
 export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
+
+# Global routing of the reduced eul_cal ended with 75 overflowing cells at
+# the flow's layer adjustment of 0.5, which the floorplan stage stores in
+# the database, so its global route sets a lower one (syn/grt_eul_cal.tcl).
+GRT_HOOK_eul_cal = $(EUL_ROOT)/syn/grt_eul_cal.tcl
+ifneq ($(GRT_HOOK_$(UNIT)),)
+export PRE_GLOBAL_ROUTE_TCL = $(GRT_HOOK_$(UNIT))
+endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow and fast corners
