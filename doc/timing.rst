@@ -958,11 +958,15 @@ The first run of the reduced ``eul_cal``
 stopped in global routing with GRT-0116: 75 cells still overflowed after
 the 30 extra iterations, nearly all in the lower left of its 146 um die,
 where the macro placer had packed its register files into a grid with 4 um
-channels, as in the condition table of ``eul_gdl``. The floorplan stage
-stores the flow's layer adjustment of 0.5 in the database, so
-``syn/config.mk`` gives ``eul_cal`` a hook before global route
-(``syn/grt_eul_cal.tcl``) that sets it to 0.4 for layers M2 to M7. The
-second run was started again from the clock-tree database.
+channels, as in the condition table of ``eul_gdl``. The second run was
+started again from the clock-tree database with a hook before global route
+that set the layer adjustment, which the floorplan stage stores in the
+database, from the flow's 0.5 to 0.4 on layers M2 to M7. It made the
+congestion worse, with 2,391, 2,140 and 2,479 overflowing cells after 5, 10
+and 15 extra iterations against 375, 108 and 72 in the first run, and was
+stopped after 18 iterations. The hook was then taken out, and
+``syn/config.mk`` gives ``eul_cal`` a halo of 4 um around its 36 register
+files. A third run was started from the floorplan with it.
 
 ``eul_gdl`` by sub-units
 ------------------------

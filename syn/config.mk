@@ -28,19 +28,12 @@ EUL_MACROS = fakeram7_64x256 fakeram7_128x64 fakeram7_256x32 \
 export ADDITIONAL_LEFS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lef/$(m).lef)
 export ADDITIONAL_LIBS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m).lib)
 # The condition table of eul_gdl (eul_gdl_tbl, Width 2944) places 64
-# register files. With 2 um halos the channels between them are 4 um wide,
-# and global routing of its row nets through them did not converge, so the
-# table gets 6 um halos.
+# register files and the reduced eul_cal 36. With 2 um halos the channels
+# between them are 4 um wide, and global routing of the nets through them
+# did not converge, so these units get wider halos.
 HALO_eul_gdl_tbl = 6 6
+HALO_eul_cal = 4 4
 export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
-
-# Global routing of the reduced eul_cal ended with 75 overflowing cells at
-# the flow's layer adjustment of 0.5, which the floorplan stage stores in
-# the database, so its global route sets a lower one (syn/grt_eul_cal.tcl).
-GRT_HOOK_eul_cal = $(EUL_ROOT)/syn/grt_eul_cal.tcl
-ifneq ($(GRT_HOOK_$(UNIT)),)
-export PRE_GLOBAL_ROUTE_TCL = $(GRT_HOOK_$(UNIT))
-endif
 export GDS_ALLOW_EMPTY = fake.*
 
 # slow and fast corners
