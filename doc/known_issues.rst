@@ -35,8 +35,8 @@ Targets not yet met or not yet measured
   are ``eul_tcs``, ``eul_daq``, ``eul_trk``, the muon-shaped ``eul_srt``,
   the reduced ``eul_jet`` and, of ``eul_gdl``, one algorithm unit, one condition engine,
   the algorithm table and the reduced pair unit, the reduced ``eul_muo`` and
-  the reduced jet and e/gamma sorters. Still to be routed are ``eul_lnk``, ``eul_cal``,
-  ``eul_egc``, ``eul_sum``, ``eul_csr`` and, of ``eul_gdl``, the condition table and the
+  the reduced jet and e/gamma sorters and the reduced ``eul_egc``. Still to
+  be routed are ``eul_lnk``, ``eul_cal``, ``eul_sum``, ``eul_csr`` and, of ``eul_gdl``, the condition table and the
   reduced unit whole. Their hold figures, where they exist,
   are from clock tree synthesis with the earlier settings. A layout of
   15,000 to 40,000 instances takes one to two hours, and its detailed

@@ -205,6 +205,16 @@ Areas are in square micrometres and slacks in picoseconds.
      - +73.4
      - 0
      - 0
+   * - ``eul_egc``
+     - reduced (``NumBuiltBlocks 4``)
+     - 32,913
+     - 4,463.1
+     - 0
+     - +1,045.7
+     - +7.1
+     - +75.4
+     - 0
+     - 0
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
@@ -269,6 +279,16 @@ row stage into ``u_row.s1_above_q``. The two sorters ran side by side
 with the condition table of ``eul_gdl`` and the reduced ``eul_egc``, and
 the pre-route stages of those two were paused for memory while the sorters
 were in detailed routing.
+
+The reduced ``eul_egc`` (``RUN=eul_egc_reduced``, 28,363 cells after
+synthesis) reached detailed routing in 16 minutes. Its first detailed route
+was held for 40 minutes for memory and then stopped by the kernel for lack
+of memory 15 minutes in, beside the detailed route of the condition table of
+``eul_gdl`` (Unit settings). The flow was started again from the
+global-route database, and that start took 38 minutes, 35 of them in
+detailed routing at a peak of 9.7 GB. Its worst setup path runs from the
+control register ``ctl_q`` into a product register of block 0
+(``had_prod3_q``).
 
 The first two units are routed clean: every net routed, no router DRC violation, and
 setup and hold met at both corners. Detailed routing took 8.1 ps (``eul_tcs``)
