@@ -21,9 +21,10 @@ Targets not yet met or not yet measured
   setup at 2.5 ns. ``eul_muo`` meets it routed with two of its four muon
   lanes, by +213 ps from the input ``st_row_i`` into the isolation sum,
   the least slack of the routed units.
-  ``eul_lnk``, ``eul_cal``, ``eul_egc`` and the jet sorter meet
-  it in runs with fewer columns, blocks, lanes or list entries than the full
-  unit, which leave out the area, wire length and buffer trees of the rest.
+  ``eul_lnk`` and ``eul_cal`` meet it after clock tree synthesis, and
+  ``eul_egc``, ``eul_jet`` and the jet sorter routed, in runs with fewer
+  columns, blocks, lanes or list entries than the full unit, which leave
+  out the area, wire length and buffer trees of the rest.
   The worst path of the reduced ``eul_lnk`` (+233.5 ps, ``lane_en_i``
   through the link-ready AND) already passes all 76 enable bits through the
   AND, and only the lock registers of the lanes not built are left out.
