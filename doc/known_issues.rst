@@ -55,6 +55,12 @@ Targets not yet met or not yet measured
   because the build machine has 24 GB. Not yet tried: a die with fewer pins
   per edge length (a lower utilization) or the table split into smaller
   runs.
+* Detailed routing of the units whose die is set by their pins needs more
+  memory than the others. The reduced ``eul_lnk`` (core 31,019 um² at 15
+  percent utilization for 7,201 pins) was stopped by the kernel at 12.3 GB,
+  6 minutes into its first pass, beside another layout, and has to be run
+  with the build machine to itself. A denser pin placement, which would
+  allow a smaller die, has not been tried.
 * Hold repair needs many buffers. The 50 ps clock uncertainty of
   ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
   50 ps hold time, so about 2,000 endpoints of a unit need 20 to 70 ps of

@@ -988,6 +988,18 @@ stopped after 18 iterations. The hook was then taken out, and
 ``syn/config.mk`` gives ``eul_cal`` a halo of 4 um around its 36 register
 files. A third run was started from the floorplan with it.
 
+The reduced ``eul_lnk``
+(``make pnr UNIT=eul_lnk RUN=eul_lnk_reduced PARAMS="NumBuiltLanes 16"``)
+reached detailed routing in 10 minutes. Its core of 31,019 um² comes from
+the 15 percent utilization set for its 7,201 pins. Detailed routing was
+stopped by the kernel for lack of memory 6 minutes into its first pass, at
+12.3 GB, beside the detailed route of ``eul_cal`` at 11.3 GB. In the runs
+of this page the memory of detailed routing follows the core area more than
+the instance count: 9.0 to 10.7 GB for the cores of about 9,700 um² of
+``eul_muo``, ``eul_egc`` and the two sorters, 11.1 GB for the 12,884 um² of
+``eul_gdl_pair``, and over 19 GB at 30 percent of the first pass for the
+50,755 um² of the condition table.
+
 ``eul_gdl`` by sub-units
 ------------------------
 
