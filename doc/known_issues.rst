@@ -52,9 +52,9 @@ Targets not yet met or not yet measured
   route, are +468.3 ps of setup slack at WC and +15.2 ps and +21.0 ps of
   hold slack at BC and WC (``doc/timing.rst``, Unit settings). Its detailed
   routing grew to 19.0 GB at 30 percent of its first pass and was stopped,
-  because the build machine has 24 GB. Not yet tried: a die with fewer pins
-  per edge length (a lower utilization) or the table split into smaller
-  runs.
+  because the build machine has 24 GB. Not yet tried: a denser pin
+  placement, which would allow a smaller die, or the table split into
+  smaller runs.
 * Detailed routing of the units whose die is set by their pins needs more
   memory than the others. The reduced ``eul_lnk`` (core 31,019 um² at 15
   percent utilization for 7,201 pins) was stopped by the kernel at 12.3 GB,
