@@ -55,6 +55,15 @@ Targets not yet met or not yet measured
   because the build machine has 24 GB. Not yet tried: a denser pin
   placement, which would allow a smaller die, or the table split into
   smaller runs.
+* The reduced ``eul_cal`` is not routed clean after three runs. The first
+  two stopped in global routing (75 overflowing cells, then more with a
+  lower layer adjustment). The third, with 4 um halos around its register
+  files, routed every net with no DRC violation, but the power grid leaves
+  VDD off 42 logic cells and 511 fill, tap and row-end cells in one pocket
+  beside the register files (PSM-0069), so the flow wrote no final
+  constraints and has no routed timing (``doc/timing.rst``, Unit
+  settings). The power-grid straps around the macros have not been
+  changed yet.
 * Detailed routing of the units whose die is set by their pins needs more
   memory than the others. The reduced ``eul_lnk`` (core 31,019 um² at 15
   percent utilization for 7,201 pins) was stopped by the kernel at 12.3 GB,

@@ -986,7 +986,15 @@ congestion worse, with 2,391, 2,140 and 2,479 overflowing cells after 5, 10
 and 15 extra iterations against 375, 108 and 72 in the first run, and was
 stopped after 18 iterations. The hook was then taken out, and
 ``syn/config.mk`` gives ``eul_cal`` a halo of 4 um around its 36 register
-files. A third run was started from the floorplan with it.
+files. A third run was started from the floorplan with it. Its global
+route converged after 6 extra iterations, and detailed routing ended with
+no violation after 74 minutes at a peak of 12.7 GB (1 h 27 min for the
+run). The flow's final report then failed its power-grid check
+(PSM-0069): VDD does not reach 553 instances in a pocket at x 126 to 130
+um and y 3 to 24 um beside the register files, 42 of them logic cells
+(a leaf clock buffer and cells of the table's register-file columns) and
+the rest fill, tap and row-end cells. So the run wrote no final
+constraints, ``make pnr-report`` fails on it, and it is not routed clean.
 
 The reduced ``eul_lnk``
 (``make pnr UNIT=eul_lnk RUN=eul_lnk_reduced PARAMS="NumBuiltLanes 16"``)
