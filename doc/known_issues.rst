@@ -41,7 +41,7 @@ Targets not yet met or not yet measured
   reduced unit whole. Their hold figures, where they exist,
   are from clock tree synthesis with the earlier settings. A layout of
   15,000 to 40,000 instances takes one to two hours, and its detailed
-  routing 5 to 11 GB, so no more than two fit beside each other on the
+  routing 5 to 13 GB, so no more than two fit beside each other on the
   build machine.
 * The condition table of ``eul_gdl`` (``eul_gdl_tbl`` with ``Width 2944``,
   8,853 ports and 64 register files) is not routed after two runs

@@ -970,8 +970,7 @@ Detailed routing did not fit the memory of the build machine (24 GB): its
 first pass took 8.5 GB at 10 percent, 15.2 GB at 20 percent and 19.0 GB at
 30 percent of the die, and it was stopped there, while a second layout
 beside it had been stopped by the kernel for lack of memory. The condition
-table is the one layout of the units and sub-units that has not reached a
-routed result after two runs (known issues).
+table has not reached a routed result after two runs (known issues).
 
 The first run of the reduced ``eul_cal``
 (``make pnr UNIT=eul_cal RUN=eul_cal_reduced PARAMS="NumBuiltCols 4"``)
@@ -1005,8 +1004,8 @@ stopped by the kernel for lack of memory 6 minutes into its first pass, at
 of this page the memory of detailed routing follows the core area more than
 the instance count: 9.0 to 10.7 GB for the cores of about 9,700 um² of
 ``eul_muo``, ``eul_egc`` and the two sorters, 11.1 GB for the 12,884 um² of
-``eul_gdl_pair``, and over 19 GB at 30 percent of the first pass for the
-50,755 um² of the condition table.
+``eul_gdl_pair``, 12.7 GB for the 20,960 um² of ``eul_cal``, and over 19 GB
+at 30 percent of the first pass for the 50,755 um² of the condition table.
 
 ``eul_gdl`` by sub-units
 ------------------------
