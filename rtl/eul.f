@@ -21,6 +21,8 @@ rtl/eul_sum_pkg.sv
 rtl/eul_sum_dot.sv
 rtl/eul_sum_ht.sv
 rtl/eul_sum.sv
+// eul_tau
+rtl/eul_tau.sv
 // eul_muo
 rtl/eul_muo.sv
 // eul_srt

@@ -13,6 +13,8 @@ module eul_jet
     input  tower_row_t       row_i,
     input  jet_cfg_t   [1:0] cfg_i,
     output st_row_t          st_row_o,
+    output st_vec_t          st_cur_o,
+    output st_vec_t          st_prev_o,
     output jet_row_t         jet_row_o
 );
 
@@ -32,7 +34,6 @@ module eul_jet
   localparam int unsigned JetDepth = 8;
   localparam int unsigned PadDepth = TJetRow - TCalRow - JetDepth;
 
-  typedef logic [NumStCols-1:0][StEtW-1:0] st_vec_t;
   typedef logic [NumStCols-1:0][PairW-1:0] pair_vec_t;
   typedef logic [NumStCols-1:0][CenW-1:0] cen_vec_t;
 
@@ -136,6 +137,9 @@ module eul_jet
     prev1_occ_q <= cur_occ_q;
     prev2_occ_q <= prev1_occ_q;
   end
+
+  assign st_cur_o  = cur_q;
+  assign st_prev_o = prev1_q;
 
   // vertical pairs, rows outside the crossing read as zero
   row_hdr_t                 pair_hdr_q;

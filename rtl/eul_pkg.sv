@@ -39,6 +39,8 @@ package eul_pkg;
   localparam int unsigned NumEgSorted = 12;
   localparam int unsigned NumJetSorted = 12;
   localparam int unsigned NumMuSorted = 8;
+  localparam int unsigned TausPerRow = 16;
+  localparam int unsigned NumTauSorted = 8;
 
   // widths
   localparam int unsigned XnumW = 12;
@@ -48,6 +50,7 @@ package eul_pkg;
   localparam int unsigned StEtW = 13;
   localparam int unsigned EgEtW = 12;
   localparam int unsigned JetEtW = 16;
+  localparam int unsigned TauEtW = StEtW + 1;
   localparam int unsigned TrkPtW = 12;
   localparam int unsigned MuPtW = 9;
   localparam int unsigned EtaQW = 7;
@@ -66,7 +69,7 @@ package eul_pkg;
   localparam int unsigned PrescaleW = 24;
 
   // readout
-  localparam int unsigned RecordBeats = 24;
+  localparam int unsigned RecordBeats = 28;
   localparam int unsigned NumRecords = 8;
   localparam int unsigned BusyRecords = 6;
   localparam int unsigned NumSlots = 12;
@@ -79,11 +82,13 @@ package eul_pkg;
   localparam int unsigned TLaneErr = 25;
   localparam int unsigned TCalRow = 23;
   localparam int unsigned TStRow = 25;
+  localparam int unsigned TTauRow = 32;
   localparam int unsigned TEgcRow = 33;
   localparam int unsigned TJetRow = 37;
   localparam int unsigned TMuoSet = 38;
   localparam int unsigned TMuSorted = 46;
   localparam int unsigned TEgSorted = 55;
+  localparam int unsigned TTauSorted = 55;
   localparam int unsigned TJetSorted = 60;
   localparam int unsigned TSums = 62;
   localparam int unsigned TEgCat = 71;
@@ -194,6 +199,22 @@ package eul_pkg;
     jet_t [JetsPerRow-1:0] jet;
   } jet_row_t;
 
+  // tau at super-tower row eta and column phi
+  typedef struct packed {
+    logic valid;
+    logic iso;
+    logic [RowW-1:0] eta;
+    logic [4:0] phi;
+    logic [TauEtW-1:0] et;
+  } tau_t;
+
+  typedef struct packed {
+    row_hdr_t hdr;
+    tau_t [TausPerRow-1:0] tau;
+  } tau_row_t;
+
+  typedef logic [NumStCols-1:0][StEtW-1:0] st_vec_t;
+
   // lane payload formats
   typedef struct packed {
     logic valid;
@@ -258,6 +279,12 @@ package eul_pkg;
     muon_t [NumMuSorted-1:0] mu;
   } mu_list_t;
 
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+    tau_t [NumTauSorted-1:0] tau;
+  } tau_list_t;
+
   // threshold bits: [7:0] ET, [15:8] HT, [23:16] MET squared, [31:24] MHT squared
   typedef struct packed {
     logic valid;
@@ -277,6 +304,7 @@ package eul_pkg;
     eg_obj_t [NumEgSorted-1:0] eg;
     jet_t [NumJetSorted-1:0] jet;
     muon_t [NumMuSorted-1:0] mu;
+    tau_t [NumTauSorted-1:0] tau;
     sums_t sums;
   } tvec_t;
 
@@ -339,6 +367,11 @@ package eul_pkg;
     logic [PhiQW-1:0] dup_dphi;
     logic [15:0] iso_thr;
   } muo_cfg_t;
+
+  typedef struct packed {
+    logic [StEtW-1:0] seed_thr;
+    logic [7:0] iso_frac;
+  } tau_cfg_t;
 
   typedef struct packed {logic [NumAlgos-1:0] algo_mask;} gdl_cfg_t;
 

@@ -54,6 +54,10 @@ module eul_top
   eg_row_t eg_row;
   jet_row_t jet_row;
   st_row_t st_row;
+  st_vec_t st_cur;
+  st_vec_t st_prev;
+  tau_row_t tau_row;
+  tau_list_t tau_list;
   muon_set_t muon_set;
   sums_t sums;
   eg_list_t eg_list;
@@ -71,6 +75,7 @@ module eul_top
   sum_cfg_t [1:0] sum_cfg;
   trk_cfg_t [1:0] trk_cfg;
   muo_cfg_t [1:0] muo_cfg;
+  tau_cfg_t [1:0] tau_cfg;
   gdl_cfg_t [1:0] gdl_cfg;
   tcs_cfg_t [1:0] tcs_cfg;
   tbl_req_t cal_tbl_req;
@@ -136,7 +141,19 @@ module eul_top
       .row_i    (tower_row),
       .cfg_i    (jet_cfg),
       .jet_row_o(jet_row),
-      .st_row_o (st_row)
+      .st_row_o (st_row),
+      .st_cur_o (st_cur),
+      .st_prev_o(st_prev)
+  );
+
+  eul_tau u_tau (
+      .clk_i    (clk_i),
+      .rst_ni   (rst_n),
+      .st_row_i (st_row),
+      .st_cur_i (st_cur),
+      .st_prev_i(st_prev),
+      .cfg_i    (tau_cfg),
+      .row_o    (tau_row)
   );
 
   eul_sum u_sum (
@@ -214,6 +231,25 @@ module eul_top
       .out_item_o (mu_list.mu)
   );
 
+  eul_srt #(
+      .NumIn    (TausPerRow),
+      .NumOut   (NumTauSorted),
+      .NumInRows(NumRows),
+      .ItemW    ($bits(tau_t)),
+      .KeyW     (TauEtW),
+      .OutCycle (TTauSorted - TTauRow)
+  ) u_srt_tau (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_n),
+      .in_valid_i (tau_row.hdr.valid),
+      .in_row_i   (tau_row.hdr.row),
+      .in_tag_i   (tau_row.hdr.tag),
+      .in_item_i  (tau_row.tau),
+      .out_valid_o(tau_list.valid),
+      .out_tag_o  (tau_list.tag),
+      .out_item_o (tau_list.tau)
+  );
+
   eul_trk u_trk (
       .clk_i    (clk_i),
       .rst_ni   (rst_n),
@@ -230,6 +266,7 @@ module eul_top
       .eg_i        (eg_cat_list),
       .jet_i       (jet_list),
       .mu_i        (mu_list),
+      .tau_i       (tau_list),
       .sums_i      (sums),
       .cfg_i       (gdl_cfg),
       .tbl_req_i   (gdl_tbl_req),
@@ -302,6 +339,7 @@ module eul_top
       .sum_cfg_o      (sum_cfg),
       .trk_cfg_o      (trk_cfg),
       .muo_cfg_o      (muo_cfg),
+      .tau_cfg_o      (tau_cfg),
       .gdl_cfg_o      (gdl_cfg),
       .tcs_cfg_o      (tcs_cfg),
       .cal_tbl_req_o  (cal_tbl_req),
