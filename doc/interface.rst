@@ -546,6 +546,51 @@ most one. A jet carries its ET, eta ``i`` and phi ``j``. Its angle is that
 of the boundary between columns ``2j+1`` and ``2j+2``:
 ``(j+1) * 2pi / 32``.
 
+Taus
+----
+
+Taus are found on the super-tower grid of the jets. ``ST(i,j)`` is 0 for
+``i`` outside 0 to 9, and ``j`` is taken modulo 32, as for the jets.
+
+Tau seeds
+~~~~~~~~~
+
+Super-tower ``(i,j)`` is a tau seed when ``ST(i,j) > TAU_SEED_THR`` and
+
+* ``ST(i,j) > ST`` of each earlier neighbour, ``(i-1,j-1)``, ``(i-1,j)``,
+  ``(i-1,j+1)`` and ``(i,j-1)``;
+* ``ST(i,j) >= ST`` of each later neighbour, ``(i,j+1)``, ``(i+1,j-1)``,
+  ``(i+1,j)`` and ``(i+1,j+1)``.
+
+This is the tie rule of the e/gamma seeds. At the phi seam column 31 is
+earlier than column 0 in the same row. A neighbour outside the grid reads 0
+and is still compared, so a seed in row 0 or row 9 needs only
+``ST(i,j) > TAU_SEED_THR`` on that side.
+
+Tau energy and isolation
+~~~~~~~~~~~~~~~~~~~~~~~~
+
+The four edge neighbours of a seed are, in order, ``(i-1,j)``, ``(i,j-1)``,
+``(i,j+1)`` and ``(i+1,j)``. The tau ET ``T`` is ``ST(i,j)`` plus the
+largest of the four (14 bits). On a tie the first in that order is taken,
+which changes no output. ``S`` is the sum of ``ST`` over the 3x3
+super-towers centred on the seed, and the isolation energy is
+``I = S - T``.
+
+Every seed gives a tau. The tau is isolated when
+``64 * I <= tau_iso_frac * T``, with ``tau_iso_frac`` from
+``TAU_ISO_FRAC``. The result travels with the tau as a flag, and a tau that
+is not isolated is still reported.
+
+Tau rows
+~~~~~~~~
+
+Two horizontal neighbours are never both seeds. Tau slot ``m`` of row ``i``
+is therefore the tau seeded at ``(i,2m)`` or ``(i,2m+1)``, or invalid. A
+tau carries its ET ``T``, its isolation flag, eta ``i`` and phi ``j``. A
+tau seed and an e/gamma seed can come from the same shower, and both are
+reported.
+
 Energy sums
 -----------
 
@@ -619,10 +664,11 @@ isolated when the sum is at most ``MUO_ISO_THR``.
 Sorting
 -------
 
-Three sorted lists are made per crossing: the 12 e/gamma candidates of
-largest ET, the 12 jets of largest ET, and the 8 muons of largest pT, from
-valid objects only. Equal keys are ordered by input order: for e/gamma and
-jets lower row first, then lower slot; for muons lower candidate index.
+Four sorted lists are made per crossing: the 12 e/gamma candidates of
+largest ET, the 12 jets of largest ET, the 8 muons of largest pT and the 8
+taus of largest ET, from valid objects only. Equal keys are ordered by input
+order: for e/gamma, jets and taus lower row first, then lower slot; for
+muons lower candidate index.
 Unused list entries are invalid. This equals a stable sort by descending key
 of the valid objects in input order.
 
@@ -662,8 +708,9 @@ which are also the cuts of the first leg of a pair condition.
    * - ``[2:0]``
      - type: 0 false, 1 object count, 2 sum bit, 3 true, 4 pair, 5 to 7
        reserved (false)
-   * - ``[4:3]``
-     - list A: 0 e/gamma, 1 jet, 2 muon, 3 none
+   * - ``{[52], [4:3]}``
+     - list A: 0 e/gamma, 1 jet, 2 muon, 3 none, 4 tau, 5 to 7 reserved
+       (none)
    * - ``[20:5]``
      - list A: ET or pT threshold, ``et >= thr``
    * - ``[27:21]``
@@ -672,12 +719,13 @@ which are also the cuts of the first leg of a pair condition.
      - list A: eta maximum
    * - ``[42:35]``
      - list A: selection; e/gamma: bit ``cat`` must be set; muons: bits
-       ``[3:0]`` minimum quality, bit 4 isolation required; jets: unused
+       ``[3:0]`` minimum quality, bit 4 isolation required; taus: bit 0
+       isolation required; jets: unused
    * - ``[46:43]``
      - count: minimum count
    * - ``[7:3]``
      - sum bit: index of the threshold bit
-   * - ``[48:47]``
+   * - ``{[53], [48:47]}``
      - pair: list B, coded as list A
    * - ``[49]``, ``[50]``, ``[51]``
      - pair: delta-eta, delta-phi and M2 window enables
@@ -701,14 +749,16 @@ which are also the cuts of the first leg of a pair condition.
      - pair: M2 minimum
    * - ``[191:160]``
      - pair: M2 maximum
-   * - ``[55:52]``, ``[95:94]``, ``[127:126]``
+   * - ``[55:54]``, ``[95:94]``, ``[127:126]``
      - reserved
 
 An object passes the cuts of a list when it is a valid entry of that sorted
 list, its ET (pT for muons) is at least the threshold, its eta in its own
 units is inside ``[eta minimum, eta maximum]`` and it meets the selection.
-Eta is the ring for e/gamma, the jet eta position for jets and the
-quarter-ring eta for muons. A list coded 3 has no objects.
+Eta is the ring for e/gamma, the jet eta position for jets, the
+quarter-ring eta for muons and the super-tower row for taus. A list coded 3
+or 5 to 7 has no objects. The sum bit type reads its index from bits
+``[7:3]`` and ignores bit 52.
 
 An object count condition is true when the number of objects of the whole
 sorted list A that pass list A's cuts is at least the minimum count.
@@ -716,8 +766,9 @@ sorted list A that pass list A's cuts is at least the minimum count.
 Pair conditions
 ~~~~~~~~~~~~~~~
 
-A pair condition looks only at the leading four entries (0 to 3) of each
-sorted list, 12 objects in all. It is true when at least one pair of two
+A pair condition looks only at the leading four entries (0 to 3) of the
+e/gamma, jet and muon lists, 12 objects in all. Taus do not form pairs, so a
+pair condition with list A or list B coded 4 (tau) is false. It is true when at least one pair of two
 distinct objects passes, one object from the leading four of list A and one
 from the leading four of list B. A pair passes when one object passes list
 A's cuts, the other passes list B's cuts, and the pair is inside every
@@ -832,8 +883,8 @@ pending.
 Readout
 -------
 
-Every accepted crossing yields one record of 24 beats on the AXI4-Stream
-master, in the order of the accepts. ``m_axis_tlast_o`` is high on beat 23
+Every accepted crossing yields one record of 28 beats on the AXI4-Stream
+master, in the order of the accepts. ``m_axis_tlast_o`` is high on beat 27
 only. There is no ``tkeep`` or ``tstrb``. Once ``m_axis_tvalid_o`` is high it
 stays high with stable data until the beat is transferred.
 
@@ -889,6 +940,10 @@ stays high with stable data until the beat is transferred.
    * - 23
      - ``[63:32]``, ``[31:0]``
      - MHT2, MET2
+   * - 24 to 27
+     - 
+     - sorted taus, entry ``2b`` in ``[31:0]`` and ``2b+1`` in
+       ``[63:32]`` of beat ``24+b``
 
 Unused bits are 0. Object words:
 
@@ -905,6 +960,9 @@ Unused bits are 0. Object words:
    * - muon
      - ``[31]`` valid, ``[30]`` isolated, ``[29]`` charge, ``[28:25]``
        quality, ``[24:18]`` eta, ``[17:10]`` phi, ``[8:0]`` pT
+   * - tau
+     - ``[31]`` valid, ``[30]`` isolated, ``[28:25]`` eta (row),
+       ``[24:20]`` phi (column), ``[13:0]`` ET
 
 An invalid entry is written as 0.
 
@@ -1109,6 +1167,14 @@ offsets are the same in both windows.
      - ``TCS_RULE[r]``, r 0..3
      - 0
      - ``[8:0]`` window ``w``, ``[23:16]`` count ``k``
+   * - 0x1C0
+     - ``TAU_SEED_THR``
+     - 16
+     - ``[12:0]`` tau seed threshold
+   * - 0x1C4
+     - ``TAU_ISO_FRAC``
+     - 16
+     - ``[7:0]`` tau_iso_frac, in 1/64
 
 Tables
 ~~~~~~
