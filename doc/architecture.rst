@@ -50,14 +50,18 @@ Units
      - ET, Ex, Ey, HT, jet vector sums, squared missing-energy thresholds
      - column accumulators, ping-pong
      - 6k
+   * - ``eul_tau``
+     - tau seeds on the super-tower grid, tau ET, isolation flag
+     - none, reads the super-tower line buffer of ``eul_jet``
+     - 6k
    * - ``eul_muo``
      - muon decode, pT codes, duplicate removal, isolation
      - two candidate sets
      - 7k
    * - ``eul_srt``
-     - three streaming rank sorters (12 e/gamma, 12 jets, 8 muons)
+     - four streaming rank sorters (12 e/gamma, 12 jets, 8 muons, 8 taus)
      - interleaved running lists
-     - 17k
+     - 17k, and 4k for the taus
    * - ``eul_trk``
      - track replay against the 12 sorted clusters, categories
      - track ring in a 1R1W RAM
@@ -81,8 +85,9 @@ Units
      - register banks
      - 5k
 
-The budgets add up to 143k against the limit of 150,000 flip-flops outside
-RAM macros. ``make synth`` reports the count that counts.
+The budgets of release 1.0 add up to 143k against the limit of 150,000
+flip-flops outside RAM macros, and the taus have 10k (6k for the finder and
+4k for their sorter) of what the later features share. ``make synth`` reports the count that counts.
 
 Common code sits in ``eul_pkg`` and a few wrappers: ``eul_ram_1r1w``,
 ``eul_ram_1rw``, ``eul_rst_sync`` and the assertion macros in
@@ -95,7 +100,8 @@ Data flow
 
    64 cal lanes -+              +-> eul_egc -> eul_srt(eg) -> eul_trk ---+
     8 trk lanes -+-> eul_lnk -> eul_cal -> eul_jet -> eul_srt(jet) ------+-> eul_gdl -> eul_tcs -> L1A
-    4 muo lanes -+     |  |          |  \-> eul_muo -> eul_srt(mu) -------+      |           |
+    4 muo lanes -+     |  |          |     |\-> eul_tau -> eul_srt(tau) --+      |           |
+                       |  |          |     \--> eul_muo -> eul_srt(mu) ---+      |           |
                        |  |          +---> eul_sum <- (jet rows) ---------+      v           v
                        |  +-> tracks to eul_trk                               eul_daq <-----+-> AXI4-Stream
                        +----> muon words to eul_muo                eul_csr <-> APB4, every unit
@@ -132,13 +138,15 @@ them.
      - 23 to 32
    * - super-tower rows to ``eul_muo``
      - 25 to 34
+   * - tau rows
+     - 32 to 41
    * - e/gamma candidate rows
      - 33 to 42
    * - jet rows
      - 37 to 46
    * - muon candidate set
      - 38
-   * - sorted muons, e/gamma and jets
+   * - sorted muons, e/gamma and taus, jets
      - 46, 55, 60
    * - sums and their threshold bits
      - 62
@@ -183,9 +191,9 @@ Storage
      - register file tiles
    * - condition and algorithm tables
      - 16 rows (8 per bank), one row per engine cycle
-     - 64 and 16 ``fakeregfile_32x46`` tiles, both banks in each
+     - 65 and 16 ``fakeregfile_32x46`` tiles, both banks in each
    * - slots and records
-     - twelve slots of six 256-bit words
+     - twelve slots of eight 256-bit words, seven used by a record
      - two ``fakeram7_64x256``
    * - rate counters
      - 8 rows of sixteen 32-bit counters, one row per update cycle
@@ -261,9 +269,9 @@ table rows 0 to 7. It has three stages.
      - the condition word from the table, with the list codes copied per
        object slot and the pair class copied per pair slot
    * - cuts
-     - the cuts of list A on its 12 entries and of list B on its leading
-       four, and for each of the 16 pair slots the kinematics select and
-       the window compares
+     - the cuts of list A on its 12 entries (8 for the taus) and of list B
+       on its leading four, and for each of the 16 pair slots the
+       kinematics select and the window compares
    * - result
      - count, sum bit or pair result, written into the engine's condition
        bits
@@ -278,10 +286,11 @@ Tables
 
 The condition and algorithm tables keep both banks in one RAM each, the bank
 being the top address bit. Reserved bits are not stored. A condition takes
-184 bits, so a row of 16 conditions is 2,944 bits, exactly 64
-``fakeregfile_32x46`` tiles. An algorithm takes 91 bits, so a row of eight
-is 728 bits in 16 tiles. Both tables use 80 tiles and half of the rows
-of each. One RAM per bank, with the same packing, would take 160 tiles at
+186 bits, so a row of 16 conditions is 2,976 bits in 65
+``fakeregfile_32x46`` tiles, the last of them using 32 of its 46 bits. Before the tau
+list code it took 184 bits, exactly 64 tiles. An algorithm takes 91 bits,
+so a row of eight is 728 bits in 16 tiles. Both tables use 81 tiles and
+half of the rows of each. One RAM per bank, with the same packing, would take 160 tiles at
 a quarter of their rows. Tiles cannot be fuller, because a tile returns one
 row per cycle and the active bank's eight rows take eight of the ten cycles
 of a crossing.
