@@ -29,7 +29,7 @@ module eul_daq
   localparam int unsigned WordIdxW = $clog2(RecordWords);
   localparam int unsigned SlotW = $clog2(Slots);
   // slots sit a power of two words apart so that the address is {slot, word};
-  // the product leaves two words of every slot and the top four slots unused
+  // the product leaves one word of every slot and the top four slots unused
   localparam int unsigned RamAddrW = SlotW + WordIdxW;
   localparam int unsigned RamDepth = 1 << RamAddrW;
   localparam int unsigned ErrHiW = NumLanes - NumCalLanes;
@@ -38,6 +38,7 @@ module eul_daq
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
   localparam int unsigned BeatIdxW = $clog2(BeatsPerWord);
   localparam logic [BeatIdxW-1:0] LastBeat = BeatIdxW'(BeatsPerWord - 1);
+  localparam int unsigned SumsWord = 5;
 
   // lane errors wait from TLaneErr to TVector, and the decision comes
   // L1aLatency - TVector cycles after the vector
@@ -49,7 +50,7 @@ module eul_daq
   // record pointers wrap by overflow, and every record held and every crossing
   // awaiting its decision may own a slot
   if (Beats % BeatsPerWord != 0 || RecordWords < 2 || RecordWords > ImageWords) begin : gen_bad_beats
-    $error("eul_daq: Beats must be two to six whole words");
+    $error("eul_daq: Beats must be two to seven whole words");
   end
   if (Records < 2 || Records > 8 || (Records & (Records - 1)) != 0) begin : gen_bad_records
     $error("eul_daq: Records must be a power of two from 2 to 8");
@@ -114,6 +115,13 @@ module eul_daq
     end
   endfunction
   // verilator lint_on UNUSEDSIGNAL
+
+  function automatic logic [31:0] tau_word(tau_t tau);
+    tau_word = '0;
+    if (tau.valid) begin
+      tau_word = {1'b1, tau.iso, 1'b0, tau.eta, tau.phi, 6'b0, tau.et};
+    end
+  endfunction
 
   // lane error queue
   err_entry_t [ErrDepth-1:0] err_q;
@@ -307,9 +315,14 @@ module eul_daq
         mu_word(tvec_i.mu[2*b+1]), mu_word(tvec_i.mu[2*b])
       };
     end
-    body[5][1] = {32'(tvec_i.sums.ht), 32'(tvec_i.sums.et)};
-    body[5][2] = {32'(signed'(tvec_i.sums.ey)), 32'(signed'(tvec_i.sums.ex))};
-    body[5][3] = {tvec_i.sums.mht2, tvec_i.sums.met2};
+    body[SumsWord][1] = {32'(tvec_i.sums.ht), 32'(tvec_i.sums.et)};
+    body[SumsWord][2] = {32'(signed'(tvec_i.sums.ey)), 32'(signed'(tvec_i.sums.ex))};
+    body[SumsWord][3] = {tvec_i.sums.mht2, tvec_i.sums.met2};
+    for (int b = 0; b < NumTauSorted / 2; b++) begin
+      body[(24+b)/BeatsPerWord][(24+b)%BeatsPerWord] = {
+        tau_word(tvec_i.tau[2*b+1]), tau_word(tvec_i.tau[2*b])
+      };
+    end
   end
 
   always_comb begin
@@ -327,7 +340,7 @@ module eul_daq
   if (RecordWords == ImageWords) begin : gen_full_image
     assign burst_data = body[burst_word_q];
   end else begin : gen_short_image
-    assign burst_data = (burst_word_q == LastWord) ? body[ImageWords-1] : body[burst_word_q];
+    assign burst_data = (burst_word_q == LastWord) ? body[SumsWord] : body[burst_word_q];
   end
 
   // body words go out over the cycles after the vector, while eul_gdl still
@@ -648,7 +661,8 @@ module eul_daq
               tvec_i.valid && (err_cnt_q != '0) |-> tvec_i.tag.xnum == err_head.xnum)
   `EUL_ASSERT(LaneErrQueueRoom, err_push && !err_pop |-> err_cnt_q < (ErrPtrW + 1)'(ErrDepth))
   `EUL_ASSERT(VectorHeldDuringBurst, burst_q && !tvec_i.valid |-> $stable
-                                     ({tvec_i.tag, tvec_i.eg, tvec_i.jet, tvec_i.mu, tvec_i.sums}))
+                                     ({tvec_i.tag, tvec_i.eg, tvec_i.jet, tvec_i.mu, tvec_i.tau,
+                                       tvec_i.sums}))
   `EUL_ASSERT(VectorNotDuringBurst, tvec_i.valid |-> !burst_q)
   `EUL_ASSERT(PendingRoom, vec_take && !dec_take |-> pend_cnt_q < (PendPtrW + 1)'(PendDepth))
   `EUL_ASSERT(DecisionHasVector, decision_i.valid |-> pend_cnt_q != '0)
