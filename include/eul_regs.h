@@ -132,6 +132,8 @@
 #define EUL_BANK_GDL_MASK0 EUL_BANK_GDL_MASK(0)
 #define EUL_BANK_GDL_MASK1 EUL_BANK_GDL_MASK(1)
 #define EUL_BANK_TCS_RULE(r) (0x1A0u + 4u * (unsigned)(r))
+#define EUL_BANK_TAU_SEED_THR 0x1C0u
+#define EUL_BANK_TAU_ISO_FRAC 0x1C4u
 
 /* bank register counts */
 #define EUL_NUM_RINGS 20u
@@ -164,6 +166,8 @@
 #define EUL_RST_MUO_ISO_THR 0x00000040u
 #define EUL_RST_GDL_MASK 0x00000000u
 #define EUL_RST_TCS_RULE 0x00000000u
+#define EUL_RST_TAU_SEED_THR 0x00000010u
+#define EUL_RST_TAU_ISO_FRAC 0x00000010u
 
 /* bank register fields */
 #define EUL_CAL_OCC_THR_SHIFT 0u
@@ -206,6 +210,10 @@
 #define EUL_TCS_RULE_WINDOW_MASK 0x000001FFu
 #define EUL_TCS_RULE_COUNT_SHIFT 16u
 #define EUL_TCS_RULE_COUNT_MASK 0x00FF0000u
+#define EUL_TAU_SEED_THR_SHIFT 0u
+#define EUL_TAU_SEED_THR_MASK 0x1FFFu
+#define EUL_TAU_ISO_FRAC_SHIFT 0u
+#define EUL_TAU_ISO_FRAC_MASK 0xFFu
 
 /* tables, shadow bank only */
 #define EUL_TBL_CAL_MASK 0x4000u

@@ -24,6 +24,7 @@ module eul_csr
     output sum_cfg_t     [           1:0] sum_cfg_o,
     output trk_cfg_t     [           1:0] trk_cfg_o,
     output muo_cfg_t     [           1:0] muo_cfg_o,
+    output tau_cfg_t     [           1:0] tau_cfg_o,
     output gdl_cfg_t     [           1:0] gdl_cfg_o,
     output tcs_cfg_t     [           1:0] tcs_cfg_o,
     output tbl_req_t                      cal_tbl_req_o,
@@ -477,6 +478,7 @@ module eul_csr
         .sum_cfg_o   (sum_cfg_o[b]),
         .trk_cfg_o   (trk_cfg_o[b]),
         .muo_cfg_o   (muo_cfg_o[b]),
+        .tau_cfg_o   (tau_cfg_o[b]),
         .gdl_cfg_o   (gdl_cfg_o[b]),
         .tcs_cfg_o   (tcs_cfg_o[b])
     );

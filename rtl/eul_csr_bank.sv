@@ -19,6 +19,7 @@ module eul_csr_bank
     output sum_cfg_t           sum_cfg_o,
     output trk_cfg_t           trk_cfg_o,
     output muo_cfg_t           muo_cfg_o,
+    output tau_cfg_t           tau_cfg_o,
     output gdl_cfg_t           gdl_cfg_o,
     output tcs_cfg_t           tcs_cfg_o
 );
@@ -78,6 +79,9 @@ module eul_csr_bank
     muo_cfg_o.dup_deta  = words_o[WordMuoDup][EtaQW-1:0];
     muo_cfg_o.dup_dphi  = words_o[WordMuoDup][8+:PhiQW];
     muo_cfg_o.iso_thr   = words_o[WordMuoIsoThr][15:0];
+
+    tau_cfg_o.seed_thr  = words_o[WordTauSeedThr][StEtW-1:0];
+    tau_cfg_o.iso_frac  = words_o[WordTauIsoFrac][7:0];
 
     gdl_cfg_o.algo_mask = {words_o[WordGdlMask+1], words_o[WordGdlMask]};
 

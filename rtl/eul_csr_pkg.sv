@@ -4,8 +4,8 @@ package eul_csr_pkg;
 
   localparam logic [31:0] IdValue = 32'h4555_4C31;
 
-  // bank registers, one word per 4-byte offset from 0x000 to 0x1AC
-  localparam int unsigned NumBankWords = 108;
+  // bank registers, one word per 4-byte offset from 0x000 to 0x1C4
+  localparam int unsigned NumBankWords = 114;
   localparam int unsigned BankWordW = $clog2(NumBankWords);
 
   typedef logic [NumBankWords-1:0][31:0] bank_words_t;
@@ -30,6 +30,8 @@ package eul_csr_pkg;
   localparam int unsigned WordMuoIsoThr = 'h174 / 4;
   localparam int unsigned WordGdlMask = 'h180 / 4;
   localparam int unsigned WordTcsRule = 'h1A0 / 4;
+  localparam int unsigned WordTauSeedThr = 'h1C0 / 4;
+  localparam int unsigned WordTauIsoFrac = 'h1C4 / 4;
 
   localparam int unsigned NumPuDensity = 4;
   localparam int unsigned NumSumThr = 8;
@@ -53,6 +55,8 @@ package eul_csr_pkg;
     if (word == WordMuoIsoThr) return 32'h0000_FFFF;
     if (word >= WordGdlMask && word < WordGdlMask + NumGdlMask) return 32'hFFFF_FFFF;
     if (word >= WordTcsRule && word < WordTcsRule + NumRules) return 32'h00FF_01FF;
+    if (word == WordTauSeedThr) return 32'h0000_1FFF;
+    if (word == WordTauIsoFrac) return 32'h0000_00FF;
     return 32'h0000_0000;
   endfunction
 
@@ -69,6 +73,8 @@ package eul_csr_pkg;
     if (word >= WordMuoPtThr && word < WordMuoPtThr + NumMuoPtThr) return 32'h0000_01FF;
     if (word == WordMuoDup) return 32'h0000_0202;
     if (word == WordMuoIsoThr) return 32'd64;
+    if (word == WordTauSeedThr) return 32'd16;
+    if (word == WordTauIsoFrac) return 32'd16;
     return 32'h0000_0000;
   endfunction
 

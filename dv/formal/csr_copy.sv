@@ -47,6 +47,8 @@ module csr_copy
     if (offset == 12'h174) return 32'h0000_FFFF;
     if (offset == 12'h180 || offset == 12'h184) return 32'hFFFF_FFFF;
     if (offset >= 12'h1A0 && offset <= 12'h1AC) return 32'h00FF_01FF;
+    if (offset == 12'h1C0) return 32'h0000_1FFF;
+    if (offset == 12'h1C4) return 32'h0000_00FF;
     return '0;
   endfunction
 
@@ -64,6 +66,7 @@ module csr_copy
     if (offset >= 12'h160 && offset <= 12'h16C) return 32'h0000_01FF;
     if (offset == 12'h170) return 32'h0000_0202;
     if (offset == 12'h174) return 32'd64;
+    if (offset == 12'h1C0 || offset == 12'h1C4) return 32'd16;
     return '0;
   endfunction
 
@@ -98,6 +101,7 @@ module csr_copy
       .sum_cfg_o      (),
       .trk_cfg_o      (),
       .muo_cfg_o      (),
+      .tau_cfg_o      (),
       .gdl_cfg_o      (),
       .tcs_cfg_o      (),
       .cal_tbl_req_o  (cal_tbl_req),

@@ -66,6 +66,7 @@ module csr_swap
   sum_cfg_t [1:0] sum_cfg;
   trk_cfg_t [1:0] trk_cfg;
   muo_cfg_t [1:0] muo_cfg;
+  tau_cfg_t [1:0] tau_cfg;
   gdl_cfg_t [1:0] gdl_cfg;
   tcs_cfg_t [1:0] tcs_cfg;
   tbl_req_t cal_tbl_req;
@@ -127,6 +128,7 @@ module csr_swap
       .sum_cfg_o      (sum_cfg),
       .trk_cfg_o      (trk_cfg),
       .muo_cfg_o      (muo_cfg),
+      .tau_cfg_o      (tau_cfg),
       .gdl_cfg_o      (gdl_cfg),
       .tcs_cfg_o      (tcs_cfg),
       .cal_tbl_req_o  (cal_tbl_req),
