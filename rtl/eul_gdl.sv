@@ -15,6 +15,7 @@ module eul_gdl
     input  eg_cat_list_t       eg_i,
     input  jet_list_t          jet_i,
     input  mu_list_t           mu_i,
+    input  tau_list_t          tau_i,
     input  sums_t              sums_i,
     input  gdl_cfg_t     [1:0] cfg_i,
     input  tbl_req_t           tbl_req_i,
@@ -30,6 +31,7 @@ module eul_gdl
   // lists that arrive before the categorized e/gamma are held, newest first
   localparam int unsigned MuHold = (TEgCat - TMuSorted - 1) / CyclesPerXing + 1;
   localparam int unsigned JetHold = (TEgCat - TJetSorted - 1) / CyclesPerXing + 1;
+  localparam int unsigned TauHold = (TEgCat - TTauSorted - 1) / CyclesPerXing + 1;
   localparam int unsigned SumHold = (TEgCat - TSums - 1) / CyclesPerXing + 1;
   localparam int unsigned MuPairHold = (PairStart - 2 - TMuSorted) / CyclesPerXing;
 
@@ -68,6 +70,7 @@ module eul_gdl
   // held lists
   mu_list_t [MuHold-1:0] mu_q;
   jet_list_t [JetHold-1:0] jet_q;
+  tau_list_t [TauHold-1:0] tau_q;
   sums_t [SumHold-1:0] sums_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -88,6 +91,17 @@ module eul_gdl
       jet_q[0] <= jet_i;
       for (int k = 1; k < JetHold; k++) begin
         jet_q[k] <= jet_q[k-1];
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      tau_q <= '0;
+    end else if (tau_i.valid) begin
+      tau_q[0] <= tau_i;
+      for (int k = 1; k < TauHold; k++) begin
+        tau_q[k] <= tau_q[k-1];
       end
     end
   end
@@ -116,6 +130,7 @@ module eul_gdl
         tvec_q.eg   <= eg_i.eg;
         tvec_q.jet  <= jet_q[JetHold-1].jet;
         tvec_q.mu   <= mu_q[MuHold-1].mu;
+        tvec_q.tau  <= tau_q[TauHold-1].tau;
         tvec_q.sums <= sums_q[SumHold-1];
       end
     end
@@ -404,6 +419,7 @@ module eul_gdl
           .eg_i        (tvec_q.eg),
           .jet_i       (tvec_q.jet),
           .mu_i        (tvec_q.mu),
+          .tau_i       (tvec_q.tau),
           .sum_bits_i  (tvec_q.sums.bits),
           .pair_i      (pair),
           .cond_o      (eng_cond_out[e])
@@ -519,14 +535,17 @@ module eul_gdl
     `EUL_ASSERT(EgSpacing, settled_q > k && eg_i.valid |-> !$past(eg_i.valid, k))
     `EUL_ASSERT(JetSpacing, settled_q > k && jet_i.valid |-> !$past(jet_i.valid, k))
     `EUL_ASSERT(MuSpacing, settled_q > k && mu_i.valid |-> !$past(mu_i.valid, k))
+    `EUL_ASSERT(TauSpacing, settled_q > k && tau_i.valid |-> !$past(tau_i.valid, k))
     `EUL_ASSERT(SumsSpacing, settled_q > k && sums_i.valid |-> !$past(sums_i.valid, k))
   end
 
   // held lists belong to the crossing of the e/gamma list
   `EUL_ASSERT(JetTag, eg_i.valid |-> jet_q[JetHold-1].valid && jet_q[JetHold-1].tag == eg_i.tag)
   `EUL_ASSERT(MuTag, eg_i.valid |-> mu_q[MuHold-1].valid && mu_q[MuHold-1].tag == eg_i.tag)
+  `EUL_ASSERT(TauTag, eg_i.valid |-> tau_q[TauHold-1].valid && tau_q[TauHold-1].tag == eg_i.tag)
   `EUL_ASSERT(SumsTag, eg_i.valid |-> sums_q[SumHold-1].valid && sums_q[SumHold-1].tag == eg_i.tag)
-  `EUL_ASSERT(EgAfterSums, eg_i.valid |-> !sums_i.valid && !jet_i.valid && !mu_i.valid)
+  `EUL_ASSERT(EgAfterSums,
+              eg_i.valid |-> !sums_i.valid && !jet_i.valid && !mu_i.valid && !tau_i.valid)
 
   // schedule of the outputs
   `EUL_ASSERT(VectorLatency, settled_q > 1 |-> tvec_o.valid == $past(eg_i.valid))

@@ -14,6 +14,7 @@ module eul_gdl_eng
     input  eg_obj_t     [ NumEgSorted-1:0]                     eg_i,
     input  jet_t        [NumJetSorted-1:0]                     jet_i,
     input  muon_t       [ NumMuSorted-1:0]                     mu_i,
+    input  tau_t        [NumTauSorted-1:0]                     tau_i,
     input  logic        [            31:0]                     sum_bits_i,
     input  pair_set_t                                          pair_i,
     output logic        [      Copies-1:0][CondsPerEngine-1:0] cond_o
@@ -49,7 +50,7 @@ module eul_gdl_eng
     lo = (obj_a < obj_b) ? obj_a : obj_b;
     hi = (obj_a < obj_b) ? obj_b : obj_a;
     result = PairNone;
-    if (kind == CondPair && hi != ObjNone) begin
+    if (kind == CondPair && hi < ObjNone) begin
       unique case ({
         lo, hi
       })
@@ -67,7 +68,7 @@ module eul_gdl_eng
 
   function automatic logic leg_pass(cond_obj_e obj, cuts_t cuts, int unsigned i,
                                     eg_obj_t [NumEgSorted-1:0] eg, jet_t [NumJetSorted-1:0] jet,
-                                    muon_t [NumMuSorted-1:0] mu);
+                                    muon_t [NumMuSorted-1:0] mu, tau_t [NumTauSorted-1:0] tau);
     logic valid;
     logic [CondThrW-1:0] et;
     logic [EtaQW-1:0] eta;
@@ -99,6 +100,14 @@ module eul_gdl_eng
           et = CondThrW'(mu[i].pt);
           eta = mu[i].eta;
           sel_ok = (mu[i].quality >= cuts.sel[3:0]) && (mu[i].iso || !cuts.sel[4]);
+        end
+      end
+      ObjTau: begin
+        if (i < NumTauSorted) begin
+          valid = tau[i].valid;
+          et = CondThrW'(tau[i].et);
+          eta = EtaQW'(tau[i].eta);
+          sel_ok = tau[i].iso || !cuts.sel[0];
         end
       end
       default: ;
@@ -170,16 +179,19 @@ module eul_gdl_eng
   logic [NumObjSlots-1:0] pass_d;
   logic [NumLead-1:0] pass_b_d;
 
+  // taus form no pairs, so list B is never given them
   always_comb begin
     for (int i = 0; i < NumObjSlots; i++) begin
-      pass_d[i] = leg_pass(obj_a_q[i], cuts_a_q, i, eg_i, jet_i, mu_i);
+      pass_d[i] = leg_pass(obj_a_q[i], cuts_a_q, i, eg_i, jet_i, mu_i, tau_i);
     end
     for (int i = 0; i < NumLead; i++) begin
-      pass_b_d[i] = leg_pass(obj_b_q[i], cuts_b_q, i, eg_i, jet_i, mu_i);
+      pass_b_d[i] = leg_pass(obj_b_q[i], cuts_b_q, i, eg_i, jet_i, mu_i, '0);
     end
   end
 
-  // pair windows, one kinematics select per pair slot
+  // pair windows, one kinematics select per pair slot. A slot without a pair class
+  // never passes, because list A still passes taus for the object count and open
+  // windows would let them through as a pair.
   logic [NumPairSlots-1:0] win_d;
 
   always_comb begin
@@ -203,7 +215,7 @@ module eul_gdl_eng
       dphi_ok = !windows_q.dphi_en ||
           ((kin.dphi >= windows_q.dphi_min) && (kin.dphi <= windows_q.dphi_max));
       m2_ok = !windows_q.m2_en || ((kin.m2 >= windows_q.m2_min) && (kin.m2 <= windows_q.m2_max));
-      win_d[s] = deta_ok && dphi_ok && m2_ok;
+      win_d[s] = (class_q[s] != PairNone) && deta_ok && dphi_ok && m2_ok;
     end
   end
 
@@ -239,7 +251,7 @@ module eul_gdl_eng
         win_q <= win_d;
         kind_q <= word_kind_q;
         min_count_q <= word_min_count_q;
-        sum_bit_q <= sum_bits_i[{cuts_a_q.thr[2:0], obj_a_q[0]}];
+        sum_bit_q <= sum_bits_i[{cuts_a_q.thr[2:0], obj_a_q[0][1:0]}];
         same_q <= (obj_a_q[0] == obj_b_q[0]);
         swap_q <= (obj_a_q[0] > obj_b_q[0]);
       end

@@ -29,15 +29,20 @@ package eul_gdl_pkg;
     CondRes7   = 3'd7
   } cond_type_e;
 
-  typedef enum logic [1:0] {
-    ObjEg   = 2'd0,
-    ObjJet  = 2'd1,
-    ObjMu   = 2'd2,
-    ObjNone = 2'd3
+  // list codes, 5 to 7 are reserved and have no objects
+  typedef enum logic [2:0] {
+    ObjEg   = 3'd0,
+    ObjJet  = 3'd1,
+    ObjMu   = 3'd2,
+    ObjNone = 3'd3,
+    ObjTau  = 3'd4,
+    ObjRes5 = 3'd5,
+    ObjRes6 = 3'd6,
+    ObjRes7 = 3'd7
   } cond_obj_e;
 
   // condition word as seen through APB, the sum bit index shares bits [7:3]
-  // with obj and the low threshold bits
+  // with the low list bits and the low threshold bits
   typedef struct packed {
     logic [M2W-1:0] m2_max;
     logic [M2W-1:0] m2_min;
@@ -51,17 +56,19 @@ package eul_gdl_pkg;
     logic [EtaQW-1:0] eta_min_b;
     logic [CondThrW-1:0] thr_b;
     logic [7:0] sel_b;
-    logic [3:0] reserved1;
+    logic [1:0] reserved1;
+    logic obj_b_high;
+    logic obj_high;
     logic m2_en;
     logic dphi_en;
     logic deta_en;
-    cond_obj_e obj_b;
+    logic [1:0] obj_b_low;
     logic [MinCountW-1:0] min_count;
     logic [7:0] sel;
     logic [EtaQW-1:0] eta_max;
     logic [EtaQW-1:0] eta_min;
     logic [CondThrW-1:0] thr;
-    cond_obj_e obj;
+    logic [1:0] obj_low;
     cond_type_e kind;
   } cond_word_t;
 
@@ -137,13 +144,13 @@ package eul_gdl_pkg;
     w.m2_en = s.m2_en;
     w.dphi_en = s.dphi_en;
     w.deta_en = s.deta_en;
-    w.obj_b = s.obj_b;
+    {w.obj_b_high, w.obj_b_low} = s.obj_b;
     w.min_count = s.min_count;
     w.sel = s.sel;
     w.eta_max = s.eta_max;
     w.eta_min = s.eta_min;
     w.thr = s.thr;
-    w.obj = s.obj;
+    {w.obj_high, w.obj_low} = s.obj;
     w.kind = s.kind;
     return w;
   endfunction
@@ -165,13 +172,13 @@ package eul_gdl_pkg;
     s.m2_en = w.m2_en;
     s.dphi_en = w.dphi_en;
     s.deta_en = w.deta_en;
-    s.obj_b = w.obj_b;
+    s.obj_b = cond_obj_e'({w.obj_b_high, w.obj_b_low});
     s.min_count = w.min_count;
     s.sel = w.sel;
     s.eta_max = w.eta_max;
     s.eta_min = w.eta_min;
     s.thr = w.thr;
-    s.obj = w.obj;
+    s.obj = cond_obj_e'({w.obj_high, w.obj_low});
     s.kind = w.kind;
     return s;
   endfunction

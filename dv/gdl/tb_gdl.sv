@@ -8,13 +8,18 @@ module tb_gdl;
   localparam int XingsA = 250;
   localparam int XingsB = 150;
   localparam int ClearXing = 125;
-  // conditions Dir0 to Dir0 + 31 are directed pair conditions, each exposed alone by
+  // conditions Dir0 to Dir0 + 31 are directed conditions, each exposed alone by
   // algorithm DirAlgo0 + d; every third crossing is a directed scenario
   localparam int Dir0 = 64;
-  localparam int NumDirFixed = 20;
   localparam int NumDir = 32;
   localparam int DirAlgo0 = 32;
-  localparam int NumScenarios = 41;
+  localparam int NumScenarios = 51;
+  // directed pairs come first, then the tau and list code conditions
+  localparam int NumDirPair = 20;
+  localparam int DirTauPair = 26;
+  localparam int DirSumBit = 29;
+  localparam int DirReserved = 30;
+  localparam int SumBitIdx = 19;
   localparam longint M2Max = 64'h0000_0000_FFFF_FFFF;
   localparam real Pi = 3.14159265358979323846;
 
@@ -24,6 +29,7 @@ module tb_gdl;
   eg_cat_list_t eg;
   jet_list_t jet;
   mu_list_t mu;
+  tau_list_t tau;
   sums_t sums;
   gdl_cfg_t [1:0] cfg;
   tbl_req_t req;
@@ -42,6 +48,7 @@ module tb_gdl;
       .eg_i        (eg),
       .jet_i       (jet),
       .mu_i        (mu),
+      .tau_i       (tau),
       .sums_i      (sums),
       .cfg_i       (cfg),
       .tbl_req_i   (req),
@@ -65,6 +72,7 @@ module tb_gdl;
   eg_obj_t [NumEgSorted-1:0] egs[RunXings];
   jet_t [NumJetSorted-1:0] jets[RunXings];
   muon_t [NumMuSorted-1:0] mus[RunXings];
+  tau_t [NumTauSorted-1:0] taus[RunXings];
   sums_t sumv[RunXings];
   int scen[RunXings];
 
@@ -81,6 +89,8 @@ module tb_gdl;
   int accepts = 0;
   int pair_true = 0;
   int pair_false = 0;
+  int tau_true = 0;
+  int tau_false = 0;
   int directed_checked = 0;
   int scen_seen[NumScenarios];
   longint m2_cfg[5];
@@ -110,7 +120,16 @@ module tb_gdl;
     return (v > M2Max) ? M2Max : v;
   endfunction
 
-  // one list entry in common terms, list 3 has no objects
+  // list codes of a condition word, codes 3 and 5 to 7 have no objects
+  function automatic int list_a(logic [191:0] w);
+    return int'({w[52], w[4:3]});
+  endfunction
+
+  function automatic int list_b(logic [191:0] w);
+    return int'({w[53], w[48:47]});
+  endfunction
+
+  // one list entry in common terms
   typedef struct {
     bit valid;
     longint e;
@@ -146,6 +165,11 @@ module tb_gdl;
       o.p = int'(mus[n][k].phi);
       o.quality = int'(mus[n][k].quality);
       o.iso = mus[n][k].iso;
+    end else if (list == 4 && k < NumTauSorted) begin
+      o.valid = taus[n][k].valid;
+      o.e = longint'(taus[n][k].et);
+      o.eta = int'(taus[n][k].eta);
+      o.iso = taus[n][k].iso;
     end
     return o;
   endfunction
@@ -154,13 +178,16 @@ module tb_gdl;
     if (!o.valid || o.e < thr || o.eta < emin || o.eta > emax) return 0;
     if (list == 0) return ((sel >> o.cat) & 1) == 1;
     if (list == 2) return o.quality >= (sel & 15) && (o.iso || ((sel >> 4) & 1) == 0);
+    if (list == 4) return o.iso || (sel & 1) == 0;
     return 1;
   endfunction
 
   function automatic bit pair_ref(int n, logic [191:0] w);
     int la, lb;
-    la = int'(w[4:3]);
-    lb = int'(w[48:47]);
+    la = list_a(w);
+    lb = list_b(w);
+    // taus form no pairs
+    if (la == 4 || lb == 4) return 0;
     for (int i = 0; i < 4; i++) begin
       for (int j = 0; j < 4; j++) begin
         obj_t a, b;
@@ -191,19 +218,20 @@ module tb_gdl;
   // reference for one condition
   function automatic bit cond_ref(int n, int i);
     logic [191:0] w;
-    int cnt, list, size;
+    int cnt, list;
     w = cond_img[tags[n].bank][i];
-    list = int'(w[4:3]);
+    list = list_a(w);
     case (int'(w[2:0]))
       0: return 0;
       3: return 1;
       2: return sumv[n].bits[w[7:3]];
       1: begin
         cnt = 0;
-        size = (list == 2) ? NumMuSorted : NumEgSorted;
-        for (int k = 0; k < size; k++) begin
-          if (obj_pass(obj_of(n, list, k), list, int'(w[20:5]), int'(w[27:21]), int'(w[34:28]),
-                       int'(w[42:35])))
+        // obj_of gives no object past the end of the shorter lists
+        for (int k = 0; k < NumEgSorted; k++) begin
+          obj_t o;
+          o = obj_of(n, list, k);
+          if (obj_pass(o, list, int'(w[20:5]), int'(w[27:21]), int'(w[34:28]), int'(w[42:35])))
             cnt++;
         end
         return cnt >= int'(w[46:43]);
@@ -223,6 +251,10 @@ module tb_gdl;
         if (c[i]) pair_true++;
         else pair_false++;
       end
+      if (cond_img[tags[n].bank][i][2:0] == 3'd1 && list_a(cond_img[tags[n].bank][i]) == 4) begin
+        if (c[i]) tau_true++;
+        else tau_false++;
+      end
     end
     for (int a = 0; a < 64; a++) begin
       int b, idx;
@@ -235,7 +267,7 @@ module tb_gdl;
         c[algo_img[b][4*a][14:8]],
         c[algo_img[b][4*a][6:0]]
       };
-      pre[a]  = algo_img[b][4*a+2][idx] & tags[n].trig_en;
+      pre[a] = algo_img[b][4*a+2][idx] & tags[n].trig_en;
       pass[a] = 1'b0;
       p = longint'(algo_img[b][4*a+3][23:0]);
       if (pre[a] && p != 0) begin
@@ -256,17 +288,18 @@ module tb_gdl;
   endfunction
 
   function automatic logic [191:0] pair_word(int la, int lb, bit deta_en, int deta_min,
-                                             int deta_max, bit dphi_en, int dphi_min,
-                                             int dphi_max, bit m2_en, longint m2_min,
-                                             longint m2_max);
+                                             int deta_max, bit dphi_en, int dphi_min, int dphi_max,
+                                             bit m2_en, longint m2_min, longint m2_max);
     logic [191:0] w;
     w = '0;
     w[2:0] = 3'd4;
     w[4:3] = 2'(la);
+    w[52] = la[2];
     w[27:21] = 7'd0;
     w[34:28] = 7'd127;
     w[42:35] = 8'(any_sel(la));
     w[48:47] = 2'(lb);
+    w[53] = lb[2];
     w[49] = deta_en;
     w[50] = dphi_en;
     w[51] = m2_en;
@@ -281,18 +314,43 @@ module tb_gdl;
     return w;
   endfunction
 
+  // list codes of the random conditions, taus and codes without objects included
+  function automatic int pair_list();
+    int r;
+    r = $urandom_range(0, 19);
+    return (r < 2) ? 4 : (r < 3) ? 3 : (r < 4) ? $urandom_range(5, 7) : r % 3;
+  endfunction
+
+  function automatic int count_list();
+    int r;
+    r = $urandom_range(0, 19);
+    return (r < 6) ? 4 : (r < 7) ? 3 : (r < 8) ? $urandom_range(5, 7) : r % 3;
+  endfunction
+
   function automatic logic [191:0] rand_pair();
     logic [191:0] w;
-    int dmin, pmin;
-    longint mmin;
+    int dmin, pmin, deta_max, dphi_max;
+    longint mmin, mmax;
     dmin = $urandom_range(0, 24);
     pmin = $urandom_range(0, 48);
     mmin = longint'($urandom_range(0, 200000));
-    w = pair_word($urandom_range(0, 9) == 0 ? 3 : $urandom_range(0, 2), $urandom_range(0, 2),
-                  1'($urandom_range(0, 1)), dmin, dmin + $urandom_range(0, 70),
-                  1'($urandom_range(0, 1)), pmin, pmin + $urandom_range(0, 100),
-                  1'($urandom_range(0, 1)), mmin, mmin + longint'($urandom_range(0, 4000000)));
-    w[20:5]  = 16'($urandom_range(0, 150));
+    deta_max = dmin + $urandom_range(0, 70);
+    dphi_max = pmin + $urandom_range(0, 100);
+    mmax = mmin + longint'($urandom_range(0, 4000000));
+    w = pair_word(
+        pair_list(),
+        pair_list(),
+        1'($urandom),
+        dmin,
+        deta_max,
+        1'($urandom),
+        pmin,
+        dphi_max,
+        1'($urandom),
+        mmin,
+        mmax
+    );
+    w[20:5] = 16'($urandom_range(0, 150));
     w[79:64] = 16'($urandom_range(0, 150));
     if ($urandom_range(0, 3) == 0) begin
       w[27:21] = 7'($urandom_range(0, 10));
@@ -303,30 +361,53 @@ module tb_gdl;
       w[63:56] = 8'($urandom);
     end
     // reserved bits are written too, and must read back as 0
-    w[55:52]   = 4'($urandom);
+    w[55:54]   = 2'($urandom);
     w[95:94]   = 2'($urandom);
     w[127:126] = 2'($urandom);
     return w;
   endfunction
 
+  // bits 52 and 53 stay random in the other types, which must ignore them
   function automatic logic [191:0] rand_cond();
     logic [191:0] w;
-    int r;
+    int r, list;
     r = $urandom_range(0, 23);
     if (r >= 19) return rand_pair();
     w = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
-    w[2:0] = r < 12 ? 3'd1 : r < 15 ? 3'd2 : r < 17 ? 3'd3 : r < 18 ? 3'd0 : 3'($urandom_range(5, 7));
+    w[2:0] = r < 12 ? 3'd1 :
+        r < 15 ? 3'd2 : r < 17 ? 3'd3 : r < 18 ? 3'd0 : 3'($urandom_range(5, 7));
     if (w[2:0] == 3'd1) begin
-      w[4:3] = 2'($urandom_range(0, 3));
+      list = count_list();
+      w[4:3] = 2'(list);
+      w[52] = list[2];
       w[20:5] = 16'($urandom_range(0, 300));
       w[27:21] = 7'($urandom_range(0, 4));
       w[34:28] = 7'($urandom_range(8, 80));
+      if (list == 4) begin
+        w[27:21] = 7'($urandom_range(0, 5));
+        w[34:28] = 7'($urandom_range(4, 10));
+      end
       w[46:43] = 4'($urandom_range(0, 5));
     end
     return w;
   endfunction
 
-  // directed pair conditions, see the scenarios below
+  function automatic logic [191:0] count_word(int list, int thr, int eta_min, int eta_max, int sel,
+                                              int min_count);
+    logic [191:0] w;
+    w = '0;
+    w[2:0] = 3'd1;
+    w[4:3] = 2'(list);
+    w[52] = list[2];
+    w[20:5] = 16'(thr);
+    w[27:21] = 7'(eta_min);
+    w[34:28] = 7'(eta_max);
+    w[42:35] = 8'(sel);
+    w[46:43] = 4'(min_count);
+    return w;
+  endfunction
+
+  // directed conditions, see the scenarios below
   function automatic logic [191:0] dir_cond(int d);
     logic [191:0] w;
     case (d)
@@ -341,7 +422,7 @@ module tb_gdl;
       8: w = pair_word(0, 1, 0, 0, 0, 1, 16, 32, 0, 0, 0);
       9: begin
         w = pair_word(1, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
-        w[20:5]  = 16'd50;
+        w[20:5] = 16'd50;
         w[79:64] = 16'd30;
       end
       10: w = pair_word(0, 2, 1, 3, 5, 0, 0, 0, 0, 0, 0);
@@ -361,9 +442,39 @@ module tb_gdl;
         w[42:35] = 8'h02;
         w[63:56] = 8'h18;
       end
-      default: w = rand_pair();
+      // taus above 40: any, isolated, rows 1 to 8, row 9, row 0, eight of them
+      20: w = count_word(4, 40, 0, 9, 0, 1);
+      21: w = count_word(4, 40, 0, 9, 1, 1);
+      22: w = count_word(4, 40, 1, 8, 0, 1);
+      23: w = count_word(4, 40, 9, 9, 0, 1);
+      24: w = count_word(4, 40, 0, 0, 0, 1);
+      25: w = count_word(4, 40, 0, 9, 0, 8);
+      // taus on either leg, or both, with every window open
+      26: w = pair_word(4, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      27: w = pair_word(0, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      28: w = pair_word(4, 4, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+      // sum bit SumBitIdx with bit 52 set, so that list A reads as code 7
+      29: begin
+        w = '0;
+        w[2:0] = 3'd2;
+        w[7:3] = 5'(SumBitIdx);
+        w[52] = 1'b1;
+      end
+      // code 5 has no objects, although its low bits name the jets
+      30: w = count_word(5, 0, 0, 127, 0, 1);
+      // the largest tau ET against an equal threshold
+      31: w = count_word(4, 16383, 0, 127, 0, 1);
+      default: w = '0;
     endcase
     return w;
+  endfunction
+
+  function automatic string dir_case(int d);
+    if (d < NumDirPair) return "pair_directed";
+    if (d >= DirTauPair && d < DirSumBit) return "tau_pair";
+    if (d == DirSumBit) return "sum_bit_high";
+    if (d == DirReserved) return "list_reserved";
+    return "tau_count";
   endfunction
 
   // list entries of a scenario, everything else invalid
@@ -382,6 +493,14 @@ module tb_gdl;
     jets[n][k].et = 16'(et);
   endfunction
 
+  function automatic void put_tau(int n, int k, int row, int et, bit iso);
+    taus[n][k].valid = 1'b1;
+    taus[n][k].iso = iso;
+    taus[n][k].eta = 4'(row);
+    taus[n][k].phi = 5'(3 * k + 1);
+    taus[n][k].et = 14'(et);
+  endfunction
+
   function automatic void put_mu(int n, int k, int eta, int phi, int pt, int quality = 15,
                                  bit iso = 1);
     mus[n][k].valid = 1'b1;
@@ -398,6 +517,7 @@ module tb_gdl;
     for (int k = 0; k < NumEgSorted; k++) egs[n][k].cand.valid = 1'b0;
     for (int k = 0; k < NumJetSorted; k++) jets[n][k].valid = 1'b0;
     for (int k = 0; k < NumMuSorted; k++) mus[n][k].valid = 1'b0;
+    for (int k = 0; k < NumTauSorted; k++) taus[n][k].valid = 1'b0;
     exp_d = {};
     exp_v = {};
     case (s)
@@ -547,6 +667,57 @@ module tb_gdl;
         exp_d = {11};
         exp_v = {1};
       end
+      // taus at the threshold in rows 0 and 9, the one in row 9 isolated
+      41: begin
+        put_eg(n, 0, 5, 5, 50);
+        put_jet(n, 0, 3, 3, 50);
+        put_tau(n, 0, 0, 40, 0);
+        put_tau(n, 1, 9, 40, 1);
+        exp_d = {20, 21, 22, 23, 24, 25, 26, 27, 28, 30};
+        exp_v = {1, 1, 0, 1, 1, 0, 0, 0, 0, 0};
+      end
+      // one below the threshold in each edge row, an unisolated one inside
+      42: begin
+        put_eg(n, 0, 5, 5, 50);
+        put_tau(n, 0, 4, 100, 0);
+        put_tau(n, 1, 0, 39, 1);
+        put_tau(n, 2, 9, 39, 1);
+        exp_d = {20, 21, 22, 23, 24, 26, 28};
+        exp_v = {1, 0, 1, 0, 0, 0, 0};
+      end
+      // isolation clear and set
+      43, 44: begin
+        put_eg(n, 0, 5, 5, 60);
+        put_tau(n, 0, 5, 60, s == 44);
+        exp_d = {20, 21, 26, 27};
+        exp_v = {1, s == 44, 0, 0};
+      end
+      // eight taus pass, including rows 0 and 9
+      45: begin
+        for (int k = 0; k < NumTauSorted; k++)
+        put_tau(n, k, (k == 0) ? 9 : (k == 7) ? 0 : k, 50 - k, k % 2);
+        exp_d = {20, 21, 22, 23, 24, 25, 28};
+        exp_v = {1, 1, 1, 1, 1, 1, 0};
+      end
+      // the eighth tau is one below the threshold
+      46: begin
+        for (int k = 0; k < NumTauSorted; k++) put_tau(n, k, 5, (k == 7) ? 39 : 50, 0);
+        exp_d = {20, 21, 22, 23, 24, 25};
+        exp_v = {1, 0, 1, 0, 0, 0};
+      end
+      // the top of the tau ET range
+      47, 48: begin
+        put_tau(n, 0, 3, (s == 47) ? 16383 : 16382, 0);
+        exp_d = {31, 20};
+        exp_v = {s == 47, 1};
+      end
+      // only the indexed sum bit set, or only it clear
+      49, 50: begin
+        put_jet(n, 0, 3, 3, 50);
+        sumv[n].bits = (s == 49) ? 32'(1) << SumBitIdx : ~(32'(1) << SumBitIdx);
+        exp_d = {29, 30};
+        exp_v = {s == 49, 0};
+      end
       default: begin
         put_eg(n, 0, 5, 5, 50);
         put_eg(n, 1, 6, 5, 50);
@@ -572,8 +743,8 @@ module tb_gdl;
   endfunction
 
   // table access
-  task automatic tbl_access(input logic bank, input logic we, input int addr, input logic [31:0] wdata,
-                            output logic [31:0] rdata);
+  task automatic tbl_access(input logic bank, input logic we, input int addr,
+                            input logic [31:0] wdata, output logic [31:0] rdata);
     int waited;
     @(posedge clk);
     req.req <= 1'b1;
@@ -595,7 +766,7 @@ module tb_gdl;
   // writable bits of condition word j
   function automatic logic [31:0] cond_mask(int j);
     case (j)
-      1: return 32'hFF0F_FFFF;
+      1: return 32'hFF3F_FFFF;
       2, 3: return 32'h3FFF_FFFF;
       6, 7: return 32'h0;
       default: return 32'hFFFF_FFFF;
@@ -622,7 +793,8 @@ module tb_gdl;
     logic [31:0] got, exp;
     tbl_access(bank, 1'b0, addr, 32'h0, got);
     exp = (addr < 1024) ? cond_word(bank, addr) : algo_img[bank][addr-1024];
-    if (got !== exp) fail(name, $sformatf("bank %0d word 0x%0h exp 0x%0h got 0x%0h", bank, addr, exp, got));
+    if (got !== exp)
+      fail(name, $sformatf("bank %0d word 0x%0h exp 0x%0h got 0x%0h", bank, addr, exp, got));
   endtask
 
   task automatic cond_write(input logic bank, input int i, input logic [191:0] w);
@@ -646,6 +818,7 @@ module tb_gdl;
     eg.valid <= 1'b0;
     jet.valid <= 1'b0;
     mu.valid <= 1'b0;
+    tau.valid <= 1'b0;
     sums.valid <= 1'b0;
     // prescale clear between the prescale steps of two crossings
     ps_clear <= (e == T0 + 10 * ClearXing + 90);
@@ -660,14 +833,20 @@ module tb_gdl;
     n = xing_at(e, TEgSorted);
     if (n >= 0) begin
       eg_list.valid <= 1'b1;
-      eg_list.tag <= tags[n];
+      eg_list.tag   <= tags[n];
       for (int k = 0; k < NumEgSorted; k++) eg_list.eg[k] <= egs[n][k].cand;
+    end
+    n = xing_at(e, TTauSorted);
+    if (n >= 0) begin
+      tau.valid <= 1'b1;
+      tau.tag   <= tags[n];
+      tau.tau   <= taus[n];
     end
     n = xing_at(e, TJetSorted);
     if (n >= 0) begin
       jet.valid <= 1'b1;
-      jet.tag <= tags[n];
-      jet.jet <= jets[n];
+      jet.tag   <= tags[n];
+      jet.jet   <= jets[n];
     end
     n = xing_at(e, TSums);
     if (n >= 0) begin
@@ -695,6 +874,7 @@ module tb_gdl;
                tvec.mu != mus[n] || tvec.sums.bits != sumv[n].bits || tvec.sums.et != sumv[n].et ||
                tvec.sums.mht2 != sumv[n].mht2)
         fail("vector_content", $sformatf("crossing %0d", n));
+      if (n >= 0 && tvec.tau != taus[n]) fail("vector_tau", $sformatf("crossing %0d", n));
     end
     if (rst_n && algo.valid && xing_at(cyc, TAlgo) < NumXings) begin
       n = xing_at(cyc, TAlgo);
@@ -711,9 +891,17 @@ module tb_gdl;
         if (algo.pre[DirAlgo0-1:0] != pre[DirAlgo0-1:0])
           fail(n < XingsA ? "algo_pre" : "algo_pre_after_copy", $sformatf(
                "crossing %0d exp %h got %h", n, pre, algo.pre));
-        if (algo.pre[63:DirAlgo0] != pre[63:DirAlgo0])
-          fail(scen[n] >= 0 ? "pair_directed" : "pair_random", $sformatf(
-               "crossing %0d scenario %0d exp %h got %h", n, scen[n], pre, algo.pre));
+        for (int d = 0; d < NumDir; d++) begin
+          if (algo.pre[DirAlgo0+d] != pre[DirAlgo0+d])
+            fail((scen[n] < 0 && d < NumDirPair) ? "pair_random" : dir_case(d), $sformatf(
+                 "crossing %0d scenario %0d condition %0d exp %h got %h",
+                 n,
+                 scen[n],
+                 Dir0 + d,
+                 pre,
+                 algo.pre
+                 ));
+        end
         if (algo.pass != pass)
           fail("algo_pass", $sformatf("crossing %0d exp %h got %h", n, pass, algo.pass));
         if (algo.post != post)
@@ -729,11 +917,11 @@ module tb_gdl;
           foreach (exp_d[k]) begin
             directed_checked++;
             if (cond_ref(n, Dir0 + exp_d[k]) != exp_v[k])
-              fail("pair_reference", $sformatf("scenario %0d condition %0d exp %0d", scen[n],
-                                               Dir0 + exp_d[k], exp_v[k]));
+              fail(exp_d[k] < NumDirPair ? "pair_reference" : "tau_reference", $sformatf(
+                   "scenario %0d condition %0d exp %0d", scen[n], Dir0 + exp_d[k], exp_v[k]));
             if (tags[n].trig_en && algo.pre[DirAlgo0+exp_d[k]] != exp_v[k])
-              fail("pair_directed", $sformatf("scenario %0d condition %0d exp %0d", scen[n],
-                                              Dir0 + exp_d[k], exp_v[k]));
+              fail(dir_case(exp_d[k]), $sformatf(
+                   "scenario %0d condition %0d exp %0d", scen[n], Dir0 + exp_d[k], exp_v[k]));
           end
         end
       end
@@ -750,7 +938,8 @@ module tb_gdl;
     for (int s = 0; s < NumScenarios; s++) scen_seen[s] = 0;
     for (int k = 0; k < 5; k++) m2_cfg[k] = mass2(99 + k, 200, 10, 30);
     for (int k = 0; k < 4; k++)
-      if (m2_cfg[k+1] <= m2_cfg[k] + 1) fail("pair_reference", "mass steps of the scenarios too small");
+    if (m2_cfg[k+1] <= m2_cfg[k] + 1)
+      fail("pair_reference", "mass steps of the scenarios too small");
 
     // crossings: bank 0 first, then bank 1 from crossing XingsA, then bank 0 again
     for (int n = 0; n < RunXings; n++) begin
@@ -779,12 +968,19 @@ module tb_gdl;
         mus[n][k].valid = 1'($urandom_range(0, 2) != 0);
         mus[n][k].eta = 7'($urandom_range(0, 79));
       end
+      for (int k = 0; k < NumTauSorted; k++) begin
+        taus[n][k] = tau_t'($urandom);
+        taus[n][k].valid = 1'($urandom_range(0, 3) != 0);
+        taus[n][k].eta = 4'($urandom_range(0, 9));
+        taus[n][k].et = 14'($urandom_range(0, 400));
+      end
       // a few crossings with objects far outside the usual ranges
       if (n % 23 == 5) begin
         for (int k = 0; k < 4; k++) begin
           jets[n][k].et = 16'($urandom_range(30000, 65535));
           egs[n][k].cand.et = 12'($urandom_range(3000, 4095));
           mus[n][k].eta = 7'($urandom_range(0, 127));
+          taus[n][k].et = 14'($urandom_range(10000, 16383));
         end
       end
       sumv[n] = sums_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
@@ -828,10 +1024,26 @@ module tb_gdl;
     tbl_check("clear", 1'b1, 1024 + 2);
     if (!case_fail.exists("clear")) $display("TEST clear PASS");
 
+    // list bits 52 and 53 are bits 20 and 21 of word 1, the reserved bits above them read 0
+    for (int b = 0; b < 2; b++) begin
+      for (int p = 0; p < 4; p++) begin
+        logic [31:0] got;
+        logic [31:0] exp;
+        tbl_access(1'(b), 1'b1, 8 * (17 + p) + 1, {8'h5A, 2'b11, 2'(p), 20'hC3A96}, got);
+        tbl_access(1'(b), 1'b0, 8 * (17 + p) + 1, 32'h0, got);
+        exp = {8'h5A, 2'b00, 2'(p), 20'hC3A96};
+        if (got !== exp)
+          fail("table_list_bits", $sformatf(
+               "bank %0d condition %0d exp 0x%0h got 0x%0h", b, 17 + p, exp, got));
+      end
+    end
+    if (!case_fail.exists("table_list_bits") && !case_fail.exists("table_access"))
+      $display("TEST table_list_bits PASS");
+
     // load both banks before any crossing runs
     for (int b = 0; b < 2; b++) begin
       for (int i = 0; i < 128; i++) begin
-        if (i >= Dir0 && i < Dir0 + NumDirFixed) cond_write(1'(b), i, dir_cond(i - Dir0));
+        if (i >= Dir0 && i < Dir0 + NumDir) cond_write(1'(b), i, dir_cond(i - Dir0));
         else if (i >= Dir0) cond_write(1'(b), i, rand_pair());
         else cond_write(1'(b), i, rand_cond());
       end
@@ -896,23 +1108,48 @@ module tb_gdl;
     if (algo_checked != NumXings) fail("algo_count", $sformatf("%0d results", algo_checked));
     if (vec_checked != NumXings) fail("vector_count", $sformatf("%0d vectors", vec_checked));
     if (pres < 1000 || passes < 200 || accepts < 100)
-      fail("stimulus", $sformatf("weak stimulus: pre %0d pass %0d accepts %0d", pres, passes, accepts));
+      fail("stimulus", $sformatf(
+           "weak stimulus: pre %0d pass %0d accepts %0d", pres, passes, accepts));
     if (pair_true < 500 || pair_false < 500)
       fail("stimulus", $sformatf("weak pair stimulus: %0d true, %0d false", pair_true, pair_false));
+    if (tau_true < 500 || tau_false < 500)
+      fail("stimulus", $sformatf("weak tau stimulus: %0d true, %0d false", tau_true, tau_false));
     for (int s = 0; s < NumScenarios; s++)
-      if (scen_seen[s] < 2) fail("stimulus", $sformatf("scenario %0d ran %0d times", s, scen_seen[s]));
+    if (scen_seen[s] < 2)
+      fail("stimulus", $sformatf("scenario %0d ran %0d times", s, scen_seen[s]));
     foreach (case_fail[name]) $display("TEST %s FAIL %s", name, case_fail[name]);
     begin
-      string names[$] = '{"algo_pre", "algo_post", "algo_pass", "algo_pre_after_copy",
-                         "algo_post_after_copy", "algo_tag", "final_or", "algo_schedule",
-                         "vector_content", "vector_schedule", "algo_count", "vector_count",
-                         "pair_directed", "pair_random", "pair_reference", "stimulus"};
+      string names[$] = '{
+          "algo_pre",
+          "algo_post",
+          "algo_pass",
+          "algo_pre_after_copy",
+          "algo_post_after_copy",
+          "algo_tag",
+          "final_or",
+          "algo_schedule",
+          "vector_content",
+          "vector_schedule",
+          "algo_count",
+          "vector_count",
+          "pair_directed",
+          "pair_random",
+          "pair_reference",
+          "vector_tau",
+          "tau_count",
+          "tau_pair",
+          "sum_bit_high",
+          "list_reserved",
+          "tau_reference",
+          "stimulus"
+      };
       foreach (names[k]) if (!case_fail.exists(names[k])) $display("TEST %s PASS", names[k]);
     end
     $display("gdl: %0d results, %0d preliminary accepts, %0d passed, %0d crossings accepted",
              algo_checked, pres, passes, accepts);
     $display("gdl: pair conditions %0d true and %0d false, %0d directed expectations", pair_true,
              pair_false, directed_checked);
+    $display("gdl: tau count conditions %0d true and %0d false", tau_true, tau_false);
     if (fails != 0) $fatal(1, "gdl: %0d failures", fails);
     $finish;
   end
