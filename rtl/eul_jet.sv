@@ -8,7 +8,7 @@ module eul_jet
 ) (
     input  logic             clk_i,
     // verilator lint_off SYNCASYNCNET
-    input  logic             rst_ni,    // assertions disable on the reset as well
+    input  logic             rst_ni,     // assertions disable on the reset as well
     // verilator lint_on SYNCASYNCNET
     input  tower_row_t       row_i,
     input  jet_cfg_t   [1:0] cfg_i,
