@@ -85,6 +85,11 @@ StallFirstBeat | record held by tready low at its first beat
 StallLastBeat | record held by tready low at its last beat
 JetPileupClamp | jet pile-up bin clamped at 15
 AllPhasesMarked | hunting lane with all ten bad-phase marks set
+TauIsolated | isolated tau in a tau row
+TauNotIsolated | tau that is not isolated in a tau row
+TauSeamTie | tau seed at super-tower column 31 beside an equal super-tower at column 0
+TauListFullTie | sorted tau list of eight valid taus with equal ETs in neighbouring entries
+CondTauHolds | count condition (type 1) on the tau list true
 endef
 export COVERAGE_COVERS
 

@@ -1,6 +1,7 @@
 dv/cover/eul_cover_lnk.sv
 dv/cover/eul_cover_egc.sv
 dv/cover/eul_cover_jet.sv
+dv/cover/eul_cover_tau.sv
 dv/cover/eul_cover_trk.sv
 dv/cover/eul_cover_tcs.sv
 dv/cover/eul_cover_gdl.sv

@@ -8,7 +8,8 @@ module eul_cover_gdl
     input logic       rst_ni,
     input logic       valid_i,
     input cond_type_e kind_i,
-    input logic       cond_i
+    input logic       cond_i,
+    input logic       tau_i
 );
 
   // type 0 is never true
@@ -18,6 +19,9 @@ module eul_cover_gdl
 
   `EUL_COVER(CondPairHolds, valid_i && (kind_i == CondPair) && cond_i)
 
+  // the list code is one stage ahead of the result
+  `EUL_COVER(CondTauHolds, valid_i && (kind_i == CondCount) && $past(tau_i) && cond_i)
+
 endmodule
 
 bind eul_gdl_eng eul_cover_gdl u_cover (
@@ -25,5 +29,6 @@ bind eul_gdl_eng eul_cover_gdl u_cover (
     .rst_ni (rst_ni),
     .valid_i(pass_valid_q),
     .kind_i (kind_q),
-    .cond_i (cond_d)
+    .cond_i (cond_d),
+    .tau_i  (obj_a_q[0] == ObjTau)
 );
