@@ -558,7 +558,7 @@ Uncovered points
 
 One line point is left uncovered after the exclusions, the ``default``
 arm of ``pair_class`` in ``eul_gdl_eng``. It cannot be reached. The case
-is evaluated only when the larger of the two object codes is not
+is evaluated only when the larger of the two object codes is below
 ``ObjNone``, so both codes are e/gamma, jet or muon with the smaller first,
 and the six listed items take every such value. The point is counted rather
 than excluded. Two excluded assertion-only points are not

@@ -44,7 +44,7 @@ Proofs
      - ``records_o`` equals the records held (from the cycle after the
        accept's L1A to the transfer of its last beat), busy is high exactly
        when six or more are held, the stream is valid only while a record is
-       held, ``m_axis_tlast_o`` is high on beat 23 of each record only, and
+       held, ``m_axis_tlast_o`` is high on beat 27 of each record only, and
        ``tvalid`` and ``tlast`` are held while the sink is not ready
      - full size; lane errors, vectors and decisions on the crossing
        schedule of the chip, each vector 7 + 10w cycles after its lane
@@ -225,11 +225,13 @@ induction closes and the covers reach wrap-around within a few minutes.
      - 12
      - 8
 
-A record shorter than 24 beats keeps its first words and ends with the word
+A record shorter than 28 beats keeps its first words and ends with the word
 that carries the sums, so the reduced record holds the header word and the
 sums word. The body burst after a vector then writes one word instead of
-five. ``RecordMovesOn`` allows six cycles more than the words of a record,
-which is 11 cycles of wait in the chip and 7 in the proof.
+six. ``RecordMovesOn`` allows six cycles more than the words of a record,
+which is 13 cycles of wait in the chip and 7 in the proof. The tau word
+is the last word of the chip's record, so no proof covers its content,
+which the top-level tests compare with the model.
 
 The induction is closed by helper assertions that give the event number and
 crossing tag of every record held, wherever its words are: in the slot of a
@@ -379,8 +381,8 @@ Limits
 ------
 
 * The order and content of the records of ``eul_daq`` are proved at the
-  reduced size only. The five-word body burst of the chip, which holds off
-  reads and the header write for five cycles, busy at six, eight records,
+  reduced size only. The six-word body burst of the chip, which holds off
+  reads and the header write for six cycles, busy at six, eight records,
   three-bit record pointers and the slots above 7 are not in the proof. At
   the size of the chip ``daq_flow`` proves the counts, busy and framing,
   and the order is checked by ``RecordInOrder`` in simulation only.

@@ -90,7 +90,7 @@ Targets not yet met or not yet measured
   than eight rows of each bank could not deliver them in time, so fuller
   tiles would need fewer and wider rows, and therefore more tiles. The
   algorithm rows would fit into the free rows of the condition tiles as two
-  rows of 2,944 bits per bank, but reading them would take the two cycles
+  rows of 2,976 bits per bank, but reading them would take the two cycles
   that APB accesses need.
 * The pair lanes of ``eul_gdl`` hold a 30-bit add with a saturating select
   in their last stage, and the condition engines a six-way select of the
@@ -206,10 +206,10 @@ Sign-off runs
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the
-  time of a CI run. The chip's eight records, busy at six and five-word
+  time of a CI run. The chip's eight records, busy at six and six-word
   body burst are checked in simulation only (``RecordInOrder``). The harness
   numbers events without gaps, so a ``CNT_CLEAR`` that restarts event
-  numbers is not in the proof. ``RecordMovesOn`` allows 11 cycles of wait in
+  numbers is not in the proof. ``RecordMovesOn`` allows 13 cycles of wait in
   the chip, and the reduced proof also holds with 6, so that bound is
   probably loose.
 * The table copies after a swap are proved on ``eul_cal_tbl`` and

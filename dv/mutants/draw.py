@@ -20,6 +20,7 @@ TESTS = {
     "eul_jet": ("jets/1", "jets/1"),
     "eul_sum": ("jets/1", "jets/1"),
     "eul_muo": ("muons/1", "muons/1"),
+    "eul_tau": ("taus/1", "taus/1"),
     "eul_srt": ("srt/1", "srt/1"),
     "eul_trk": ("eg_corners/1", "eg_corners/1"),
     "eul_gdl": ("gdl/1", "gdl/1"),
@@ -393,6 +394,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--add", type=int, default=0, help="append this many rows to the table")
+    ap.add_argument("--unit", choices=UNITS, help="draw the added rows from this unit only")
     args = ap.parse_args()
 
     header, rows = [], []
@@ -410,7 +412,8 @@ def main():
     count = args.add or FIRST_DRAW
 
     # a line whose text is in the table already is never drawn again
-    pool = candidates()
+    pool = [item for item in candidates() if not args.unit or unit_of(item[0]) == args.unit]
+    units = [args.unit] if args.unit else UNITS
     taken = set((r["file"], r["old"]) for r in rows)
     order = [item for item in shuffled(pool, args.seed) if (item[0], source_line(*item[:2])) not in taken]
 
@@ -418,7 +421,7 @@ def main():
     quota = {"control": (count + 1) // 2, "data": count // 2}
     per_unit = collections.Counter()
     chosen = []
-    for cap in (max(1, count // len(UNITS)), -(-count // len(UNITS))):
+    for cap in (max(1, count // len(units)), -(-count // len(units))):
         for item in order:
             if len(chosen) == count:
                 break
@@ -448,8 +451,8 @@ def main():
         "# A row leaves the table only if it does not build or its line is gone (note says which),",
         "# and a later draw only adds rows.",
     ]
-    header.append("# draw: seed %d, %d rows, m%02d to m%02d, from commit %s" % (
-        args.seed, count, first, first + count - 1, commit))
+    header.append("# draw: seed %d, %d rows, m%02d to m%02d, from commit %s%s" % (
+        args.seed, count, first, first + count - 1, commit, ", unit " + args.unit if args.unit else ""))
     with open(TABLE, "w") as f:
         f.write("".join(line + "\n" for line in header + ["\t".join(COLUMNS)]))
         f.write("".join("\t".join(row.get(c, "") for c in COLUMNS) + "\n" for row in rows + drawn))
