@@ -206,6 +206,50 @@ JetRows jets(const StGrid& st, const Occupancy& occ, const JetConfig& cfg) {
 
 JetRows jets(const TowerGrid& g, const Occupancy& occ, const JetConfig& cfg) { return jets(super_towers(g), occ, cfg); }
 
+// taus
+
+bool tau_seed(const StGrid& st, int i, int j, uint16_t seed_thr) {
+  uint32_t s = st_at(st, i, j);
+  if (s <= seed_thr) return false;
+  static const int earlier[4][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1}};
+  static const int later[4][2] = {{0, 1}, {1, -1}, {1, 0}, {1, 1}};
+  for (auto& d : earlier)
+    if (!(s > st_at(st, i + d[0], j + d[1]))) return false;
+  for (auto& d : later)
+    if (!(s >= st_at(st, i + d[0], j + d[1]))) return false;
+  return true;
+}
+
+uint32_t tau_et(const StGrid& st, int i, int j) {
+  static const int edge[4][2] = {{-1, 0}, {0, -1}, {0, 1}, {1, 0}};
+  uint32_t best = 0;
+  for (auto& d : edge) best = std::max(best, st_at(st, i + d[0], j + d[1]));
+  return st_at(st, i, j) + best;
+}
+
+uint32_t tau_iso_energy(const StGrid& st, int i, int j) {
+  uint32_t s = 0;
+  for (int a = i - 1; a <= i + 1; ++a)
+    for (int b = j - 1; b <= j + 1; ++b) s += st_at(st, a, b);
+  return s - tau_et(st, i, j);
+}
+
+TauRows taus(const StGrid& st, const TauConfig& cfg) {
+  TauRows rows{};
+  for (int i = 0; i < kRows; ++i)
+    for (int j = 0; j < kStCols; ++j) {
+      if (!tau_seed(st, i, j, cfg.seed_thr)) continue;
+      uint32_t t = tau_et(st, i, j);
+      Tau& k = rows[i][j / 2];
+      k.valid = true;
+      k.iso = 64ull * tau_iso_energy(st, i, j) <= uint64_t(cfg.iso_frac) * t;
+      k.eta = uint8_t(i);
+      k.phi = uint8_t(j);
+      k.et = uint16_t(t);
+    }
+  return rows;
+}
+
 // energy sums
 
 namespace {
@@ -364,6 +408,8 @@ auto sort_rows(const Rows& rows) {
 std::array<EgCand, kSortedEg> sort_egc(const EgcRows& rows) { return sort_rows<kSortedEg>(rows); }
 
 std::array<Jet, kSortedJets> sort_jets(const JetRows& rows) { return sort_rows<kSortedJets>(rows); }
+
+std::array<Tau, kSortedTaus> sort_taus(const TauRows& rows) { return sort_rows<kSortedTaus>(rows); }
 
 std::array<Muon, kSortedMuons> sort_muons(const MuonSet& mu) {
   std::vector<uint32_t> key;

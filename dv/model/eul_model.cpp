@@ -33,6 +33,8 @@ bool bank_info(uint32_t off, RegInfo& info) {
   else if (off == 0x174) info = {0xFFFF, 64};
   else if (in(0x180, 2)) info = {0xFFFFFFFF, 0};
   else if (in(0x1A0, 4)) info = {0x00FF01FF, 0};
+  else if (off == 0x1C0) info = {0x1FFF, 16};
+  else if (off == 0x1C4) info = {0xFF, 16};
   else return false;
   return true;
 }
@@ -117,6 +119,17 @@ void Bank::reset() {
   cal_pu.fill(0);
   gdl_cond.fill(0);
   gdl_algo.fill(0);
+  decode();
+}
+
+void Bank::set(uint32_t off, uint32_t value) {
+  reg[off] = value;
+  decode();
+}
+
+void Bank::decode() {
+  tau.seed_thr = uint16_t(get(0x1C0) & 0x1FFF);
+  tau.iso_frac = uint8_t(get(0x1C4));
 }
 
 uint32_t Bank::get(uint32_t off) const {
@@ -730,6 +743,7 @@ void Model::evaluate(CrossingResult& x) {
   x.egc = calc::egc(x.cal.towers, b.egc());
   x.st = calc::super_towers(x.cal.towers);
   x.jets = calc::jets(x.st, x.cal.occ, b.jet());
+  x.taus = calc::taus(x.st, b.tau);
   x.sums = calc::sums(x.cal.towers, x.jets, b.sum());
   x.muons = calc::muons(x.muons_in, x.st, b.muo());
 
@@ -737,6 +751,7 @@ void Model::evaluate(CrossingResult& x) {
   x.lists.cat = calc::track_categories(x.lists.eg, x.tracks, b.trk());
   x.lists.jet = calc::sort_jets(x.jets);
   x.lists.mu = calc::sort_muons(x.muons);
+  x.lists.tau = calc::sort_taus(x.taus);
   x.lists.sum_bits = x.sums.bits;
 
   x.cond = calc::conditions(b.conds(), x.lists);
@@ -1056,7 +1071,7 @@ ApbResp Model::apb_write(uint32_t addr, uint32_t wdata, uint8_t strb, uint64_t d
     r.err_open = pend_open;
     Bank& b = banks_[active_bank_ ^ 1];
     uint32_t old = b.get(off);
-    b.reg[off] = ((old & ~bm) | (wdata & bm)) & info.mask;
+    b.set(off, ((old & ~bm) | (wdata & bm)) & info.mask);
     return r;
   }
 

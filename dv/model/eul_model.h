@@ -22,16 +22,18 @@ constexpr int kRows = 10;
 constexpr int kEgcSlots = 32;
 constexpr int kStCols = 32;
 constexpr int kJetSlots = 16;
+constexpr int kTauSlots = 16;
 constexpr int kTracks = 80;
 constexpr int kMuons = 16;
 constexpr int kSortedEg = 12;
 constexpr int kSortedJets = 12;
 constexpr int kSortedMuons = 8;
+constexpr int kSortedTaus = 8;
 constexpr int kNumConds = 128;
 constexpr int kNumAlgos = 64;
 constexpr int kXingCycles = 10;
 constexpr int kLatency = 96;
-constexpr int kRecordBeats = 24;
+constexpr int kRecordBeats = 28;
 constexpr int kMaxHeld = 6;
 constexpr int kPuBins = 16;
 constexpr int kCondWords = 6;
@@ -109,6 +111,26 @@ uint32_t jet_et(const StGrid& st, const Occupancy& occ, const JetConfig& cfg, in
 JetRows jets(const StGrid& st, const Occupancy& occ, const JetConfig& cfg);
 JetRows jets(const TowerGrid& g, const Occupancy& occ, const JetConfig& cfg);
 
+// taus
+struct TauConfig {
+  uint16_t seed_thr = 16;
+  uint8_t iso_frac = 16;
+};
+
+struct Tau {
+  bool valid = false;
+  bool iso = false;
+  uint8_t eta = 0;   // seed row i
+  uint8_t phi = 0;   // seed column j
+  uint16_t et = 0;   // T
+};
+using TauRows = std::array<std::array<Tau, kTauSlots>, kRows>;
+
+bool tau_seed(const StGrid& st, int i, int j, uint16_t seed_thr);
+uint32_t tau_et(const StGrid& st, int i, int j);
+uint32_t tau_iso_energy(const StGrid& st, int i, int j);
+TauRows taus(const StGrid& st, const TauConfig& cfg);
+
 // energy sums
 struct SumConfig {
   uint16_t ht_jet_thr = 16;
@@ -166,6 +188,7 @@ std::vector<int> sort_desc(const std::vector<uint32_t>& key, const std::vector<b
 std::array<EgCand, kSortedEg> sort_egc(const EgcRows& rows);
 std::array<Jet, kSortedJets> sort_jets(const JetRows& rows);
 std::array<Muon, kSortedMuons> sort_muons(const MuonSet& mu);
+std::array<Tau, kSortedTaus> sort_taus(const TauRows& rows);
 
 // track matching
 struct Track {
@@ -196,6 +219,7 @@ struct Lists {
   std::array<uint8_t, kSortedEg> cat{};
   std::array<Jet, kSortedJets> jet{};
   std::array<Muon, kSortedMuons> mu{};
+  std::array<Tau, kSortedTaus> tau{};
   uint32_t sum_bits = 0;
 };
 
@@ -214,7 +238,7 @@ uint32_t pair_m2(uint32_t e1, uint32_t e2, int deta, int dphi);
 
 struct PairObject {
   bool valid = false;
-  int list = 0;      // 0 e/gamma, 1 jet, 2 muon
+  int list = 0;      // 0 e/gamma, 1 jet, 2 muon, 4 tau
   int rank = 0;      // entry of the sorted list
   uint32_t et = 0;   // ET, pT for muons
   uint32_t eta = 0;  // in the object's own units
@@ -256,8 +280,11 @@ struct Bank {
   std::array<uint32_t, 320> cal_pu{};
   std::array<uint32_t, 1024> gdl_cond{};
   std::array<uint32_t, 256> gdl_algo{};
+  calc::TauConfig tau;  // decoded from reg, refreshed by set and reset
 
   uint32_t get(uint32_t off) const;
+  void set(uint32_t off, uint32_t value);
+  void decode();
   calc::CalConfig cal() const;
   calc::EgcConfig egc() const;
   calc::JetConfig jet() const;
@@ -328,6 +355,7 @@ struct CrossingResult {
   calc::EgcRows egc{};
   calc::StGrid st{};
   calc::JetRows jets{};
+  calc::TauRows taus{};
   calc::Sums sums;
   calc::MuonSet muons_in{}, muons{};
   calc::TrackSet tracks{};
