@@ -474,6 +474,7 @@ bool passes(const PairObject& o, const ListCuts& c) {
   if (o.et < c.thr || o.eta < c.eta_min || o.eta > c.eta_max) return false;
   if (o.list == 0) return (c.sel >> o.cat) & 1;
   if (o.list == 2) return o.quality >= (c.sel & 15) && (!((c.sel >> 4) & 1) || o.isolated);
+  if (o.list == 4) return !(c.sel & 1) || o.isolated;
   return true;
 }
 
@@ -481,6 +482,7 @@ int list_size(int list) {
   if (list == 0) return kSortedEg;
   if (list == 1) return kSortedJets;
   if (list == 2) return kSortedMuons;
+  if (list == 4) return kSortedTaus;
   return 0;
 }
 
@@ -521,6 +523,12 @@ PairObject pair_object(const Lists& l, int list, int rank) {
     o.p = m.phi;
     o.quality = m.quality;
     o.isolated = m.isolated;
+  } else if (list == 4) {
+    const Tau& k = l.tau[rank];
+    o.valid = k.valid;
+    o.et = k.et;
+    o.eta = k.eta;
+    o.isolated = k.iso;
   }
   return o;
 }
@@ -561,7 +569,8 @@ bool condition(const CondWord& w, const Lists& l) {
   if (type == 2) return (l.sum_bits >> field(w, 3, 5)) & 1;
   if (type != 1 && type != 4) return false;
 
-  ListCuts a{int(field(w, 3, 2)), field(w, 5, 16), field(w, 21, 7), field(w, 28, 7), field(w, 35, 8)};
+  int list_a = int(field(w, 3, 2) | (field(w, 52, 1) << 2));
+  ListCuts a{list_a, field(w, 5, 16), field(w, 21, 7), field(w, 28, 7), field(w, 35, 8)};
 
   if (type == 1) {
     uint32_t n = 0;
@@ -570,12 +579,14 @@ bool condition(const CondWord& w, const Lists& l) {
   }
 
   // pair over the leading four of each list
-  ListCuts b{int(field(w, 47, 2)), field(w, 64, 16), field(w, 80, 7), field(w, 87, 7), field(w, 56, 8)};
+  int list_b = int(field(w, 47, 2) | (field(w, 53, 1) << 2));
+  ListCuts b{list_b, field(w, 64, 16), field(w, 80, 7), field(w, 87, 7), field(w, 56, 8)};
   bool deta_on = field(w, 49, 1), dphi_on = field(w, 50, 1), m2_on = field(w, 51, 1);
   uint32_t dphi_min = field(w, 96, 8), dphi_max = field(w, 104, 8);
   uint32_t deta_min = field(w, 112, 7), deta_max = field(w, 119, 7);
   uint32_t m2_min = field(w, 128, 32), m2_max = field(w, 160, 32);
-  if (a.list == 3 || b.list == 3) return false;
+  // codes 3 and 5 to 7 have no objects, and taus form no pairs
+  if (a.list > 2 || b.list > 2) return false;
 
   auto windows = [&](const PairObject& x, const PairObject& y) {
     uint32_t deta = uint32_t(pair_deta(x, y)), dphi = uint32_t(pair_dphi(x, y));

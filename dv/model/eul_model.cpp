@@ -55,8 +55,8 @@ int table_of(uint32_t addr, uint32_t& word) {
 }
 
 uint32_t table_mask(int table, uint32_t word) {
-  // reserved condition bits [55:52], [95:94] and [127:126], and words 6 and 7
-  static const uint32_t cond[8] = {0xFFFFFFFF, 0xFF0FFFFF, 0x3FFFFFFF, 0x3FFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0, 0};
+  // reserved condition bits [55:54], [95:94] and [127:126], and words 6 and 7
+  static const uint32_t cond[8] = {0xFFFFFFFF, 0xFF3FFFFF, 0x3FFFFFFF, 0x3FFFFFFF, 0xFFFFFFFF, 0xFFFFFFFF, 0, 0};
   switch (table) {
     case 1: return 0xFFFF;
     case 2: return cond[word % 8];
@@ -847,9 +847,16 @@ void Model::decide(CrossingResult& x, const Pins& p) {
     for (int i = 0; i < 6; ++i) rec.beat[5 + i] = eg_word(2 * i) | (eg_word(2 * i + 1) << 32);
     for (int i = 0; i < 6; ++i) rec.beat[11 + i] = jet_word(2 * i) | (jet_word(2 * i + 1) << 32);
     for (int i = 0; i < 4; ++i) rec.beat[17 + i] = mu_word(2 * i) | (mu_word(2 * i + 1) << 32);
+    auto tau_word = [&](int i) -> uint64_t {
+      const calc::Tau& k = x.lists.tau[i];
+      if (!k.valid) return 0;
+      return (1u << 31) | (uint32_t(k.iso) << 30) | (uint32_t(k.eta & 15) << 25) | (uint32_t(k.phi & 31) << 20) |
+             (k.et & 0x3FFF);
+    };
     rec.beat[21] = (uint64_t(x.sums.ht) << 32) | x.sums.et;
     rec.beat[22] = (uint64_t(uint32_t(x.sums.ey)) << 32) | uint32_t(x.sums.ex);
     rec.beat[23] = (uint64_t(x.sums.mht2) << 32) | x.sums.met2;
+    for (int i = 0; i < 4; ++i) rec.beat[24 + i] = tau_word(2 * i) | (tau_word(2 * i + 1) << 32);
     records.push_back(rec);
 
     ++accepted_;

@@ -58,4 +58,14 @@ mutant decision_cycle eul_model.cpp 'if (x->tag.start + kLatency - 1 != cycle_) 
   'if (x->tag.start + kLatency - 2 != cycle_) break;'
 mutant bad_phase eul_model.cpp 'if (s.bad_phases == 0x3FF) s.bad_phases = 0;' ''
 mutant rule_window eul_model.cpp 'i + 1 < w' 'i < w'
+mutant tau_seam_tie eul_calc.cpp 'if (!(s > st_at(st, i + d[0], j + d[1]))) return false;' \
+  'if (!(s >= st_at(st, i + d[0], j + d[1]))) return false;'
+mutant tau_iso_equal eul_calc.cpp '<= uint64_t(cfg.iso_frac) * t' '< uint64_t(cfg.iso_frac) * t'
+mutant tau_edge eul_calc.cpp 'edge[4][2] = {{-1, 0}, {0, -1}, {0, 1}, {1, 0}}' 'edge[4][2] = {{-1, 0}, {0, -1}, {0, 1}, {1, 1}}'
+mutant tau_list_bit eul_calc.cpp 'int list_a = int(field(w, 3, 2) | (field(w, 52, 1) << 2));' \
+  'int list_a = int(field(w, 3, 2));'
+mutant tau_pair eul_calc.cpp 'if (a.list > 2 || b.list > 2) return false;' 'if (a.list == 3 || b.list == 3) return false;'
+mutant tau_cond_mask eul_model.cpp '0xFF3FFFFF' '0xFF0FFFFF'
+mutant tau_word eul_model.cpp '(uint32_t(k.eta & 15) << 25)' '(uint32_t(k.eta & 15) << 24)'
+mutant tau_seed_mask eul_model.cpp 'info = {0x1FFF, 16}' 'info = {0xFFF, 16}'
 exit $survived

@@ -57,6 +57,13 @@ int count_valid(const calc::JetRows& rows) {
   return n;
 }
 
+int count_valid(const calc::TauRows& rows) {
+  int n = 0;
+  for (auto& r : rows)
+    for (auto& t : r) n += t.valid;
+  return n;
+}
+
 // a bench that drives the model at the pins with well-formed frames
 
 struct Bench {
@@ -406,6 +413,155 @@ int main() {
     c.expect(r3[0][2].valid && r3[0][2].et == 0, "clamped et");
   });
 
+  // taus
+
+  run("tau_seam_tie", [](Check& c) {
+    calc::TauConfig cfg;
+    calc::StGrid st{};
+    st[4][31] = 50;
+    st[4][0] = 50;
+    auto rows = calc::taus(st, cfg);
+    c.eq(count_valid(rows), 1, "one tau of the equal pair");
+    const calc::Tau& t = rows[4][15];
+    c.expect(t.valid && t.eta == 4 && t.phi == 31, "column 31 is earlier than column 0");
+    c.eq(t.et, 100, "T is the seed plus its neighbour across the seam");
+    c.eq(calc::tau_iso_energy(st, 4, 31), 0u, "I");
+    c.expect(t.iso, "isolated at I = 0");
+    c.expect(!calc::tau_seed(st, 4, 0, cfg.seed_thr), "column 0 loses the tie");
+
+    st[4][0] = 51;
+    rows = calc::taus(st, cfg);
+    c.eq(count_valid(rows), 1, "one tau");
+    c.expect(rows[4][0].valid && rows[4][0].phi == 0 && rows[4][0].et == 101, "larger column 0 wins");
+    c.expect(!rows[4][15].valid, "column 31 below its later neighbour");
+  });
+
+  run("tau_rows_0_and_9", [](Check& c) {
+    calc::TauConfig cfg;
+    calc::StGrid st{};
+    st[0][5] = 17;   // off-grid neighbours read 0
+    st[9][10] = 16;  // not above the threshold
+    st[9][20] = 30;
+    st[8][20] = 20;  // earlier neighbour of (9,20), loses to its later neighbour
+    auto rows = calc::taus(st, cfg);
+    c.eq(count_valid(rows), 2, "taus");
+    c.expect(rows[0][2].valid && rows[0][2].eta == 0 && rows[0][2].phi == 5 && rows[0][2].et == 17, "row 0 seed");
+    c.expect(!rows[9][5].valid, "ST equal to the threshold");
+    c.expect(rows[9][10].valid && rows[9][10].eta == 9 && rows[9][10].phi == 20, "row 9 seed");
+    c.eq(rows[9][10].et, 50, "T with the row 8 neighbour");
+    c.eq(calc::tau_iso_energy(st, 9, 20), 0u, "I over rows 8 to 10");
+    c.expect(!rows[8][10].valid, "row 8 under its row 9 neighbour");
+
+    // vertical tie across a row boundary: the earlier row is the seed
+    calc::StGrid tie{};
+    tie[2][7] = 40;
+    tie[3][7] = 40;
+    auto r2 = calc::taus(tie, cfg);
+    c.eq(count_valid(r2), 1, "one tau of the vertical pair");
+    c.expect(r2[2][3].valid && r2[2][3].phi == 7 && r2[2][3].et == 80, "row 2 seed");
+
+    cfg.seed_thr = 0x1FFF;
+    calc::StGrid full{};
+    full[5][5] = 8184;
+    c.eq(count_valid(calc::taus(full, cfg)), 0, "largest super-tower under the largest threshold");
+    cfg.seed_thr = 8183;
+    auto r3 = calc::taus(full, cfg);
+    c.expect(r3[5][2].valid && r3[5][2].et == 8184, "one above the threshold");
+  });
+
+  run("tau_isolation_at_equality", [](Check& c) {
+    calc::TauConfig cfg;  // tau_iso_frac 16
+    calc::StGrid st{};
+    st[5][10] = 60;
+    st[5][11] = 20;  // edge neighbour, T = 80
+    st[4][9] = 10;
+    st[6][9] = 10;   // corners, S = 100 and I = 20
+    auto rows = calc::taus(st, cfg);
+    c.eq(count_valid(rows), 1, "one tau");
+    const calc::Tau& t = rows[5][5];
+    c.expect(t.valid && t.phi == 10, "seed");
+    c.eq(calc::tau_et(st, 5, 10), 80u, "T");
+    c.eq(calc::tau_iso_energy(st, 5, 10), 20u, "I");
+    c.expect(t.iso, "64 * 20 = 16 * 80");
+
+    st[6][9] = 11;  // I = 21, 1344 > 1280
+    rows = calc::taus(st, cfg);
+    c.expect(rows[5][5].valid && !rows[5][5].iso, "not isolated and still reported");
+    c.eq(rows[5][5].et, 80, "T unchanged");
+
+    // first of two equal edge neighbours, same T
+    calc::StGrid eq{};
+    eq[5][10] = 60;
+    eq[4][10] = 25;
+    eq[6][10] = 25;
+    c.eq(calc::tau_et(eq, 5, 10), 85u, "T with a tie among edge neighbours");
+    c.eq(calc::tau_iso_energy(eq, 5, 10), 25u, "I with a tie among edge neighbours");
+    cfg.iso_frac = 0;
+    calc::StGrid lone{};
+    lone[3][3] = 40;
+    c.expect(calc::taus(lone, cfg)[3][1].iso, "frac 0 and I = 0");
+  });
+
+  run("tau_sort_ties", [](Check& c) {
+    calc::TauRows rows{};
+    auto put = [&](int i, int j, uint16_t et) {
+      calc::Tau& t = rows[i][j / 2];
+      t.valid = true;
+      t.eta = uint8_t(i);
+      t.phi = uint8_t(j);
+      t.et = et;
+    };
+    put(2, 10, 50);
+    put(1, 18, 50);
+    put(1, 6, 50);
+    put(7, 0, 90);
+    put(0, 30, 20);
+    put(3, 3, 50);
+    put(9, 31, 50);
+    put(4, 4, 60);
+    put(5, 5, 10);  // ninth, drops off the list
+    put(6, 6, 20);
+    auto s = calc::sort_taus(rows);
+    const int want[8][2] = {{7, 0}, {4, 4}, {1, 6}, {1, 18}, {2, 10}, {3, 3}, {9, 31}, {0, 30}};
+    for (int k = 0; k < kSortedTaus; ++k)
+      c.expect(s[k].valid && s[k].eta == want[k][0] && s[k].phi == want[k][1], "entry " + std::to_string(k));
+    c.eq(s[7].et, 20, "lower row first among the two at 20");
+
+    calc::TauRows few{};
+    few[3][1] = {true, true, 3, 2, 40};
+    auto s2 = calc::sort_taus(few);
+    c.expect(s2[0].valid && s2[0].iso && !s2[1].valid, "unused entries invalid");
+  });
+
+  run("tau_registers_and_swap", [](Check& c) {
+    Bench b;
+    b.reset();
+    b.run(40);
+    c.eq(b.rd(0x11C0).rdata, 16u, "TAU_SEED_THR shadow reset");
+    c.eq(b.rd(0x21C4).rdata, 16u, "TAU_ISO_FRAC active reset");
+    c.expect(!b.wr(0x11C0, 0xFFFFFFFF).err, "write TAU_SEED_THR");
+    c.eq(b.rd(0x11C0).rdata, 0x1FFFu, "TAU_SEED_THR bits 12:0");
+    c.expect(!b.wr(0x11C4, 0x12345, 0x1).err, "byte write TAU_ISO_FRAC");
+    c.eq(b.rd(0x11C4).rdata, 0x45u, "TAU_ISO_FRAC bits 7:0");
+    c.expect(b.wr(0x21C0, 1).err, "active window read-only");
+    c.eq(b.m.bank(1).tau.seed_thr, 0x1FFF, "shadow bank decode");
+    c.eq(b.m.bank(1).tau.iso_frac, 0x45, "shadow bank iso decode");
+    c.eq(b.m.bank(0).tau.seed_thr, 16, "active bank untouched");
+    b.wr(0x11C0, 40);
+    b.wr(0x0004, 1);
+    b.start();
+    b.markers.insert(2);
+    b.run_to(b.t0 + 20 + 200);
+    c.expect(!b.m.swap_pending(), "copy done");
+    c.eq(b.m.active_bank(), 1, "bank B active");
+    c.eq(b.rd(0x21C0).rdata, 40u, "active TAU_SEED_THR");
+    c.eq(b.rd(0x11C0).rdata, 40u, "copied into the shadow");
+    c.eq(b.rd(0x11C4).rdata, 0x45u, "TAU_ISO_FRAC copied");
+    c.eq(b.m.bank(0).tau.seed_thr, 40, "copy decode");
+    const CrossingResult* x = b.m.crossing(2);
+    c.expect(x && x->tag.bank == 1, "marker crossing on bank B");
+  });
+
   // sums
 
   run("sum_coefficients", [](Check& c) {
@@ -628,7 +784,7 @@ int main() {
     c.expect(!b.wr(0x7000 + 4 * 3, 0xFFFFFFFF).err, "table write");
     c.eq(b.rd(0x700C).rdata, 0xFFFFFFu, "prescale field");
     b.wr(0x6004, 0xFFFFFFFF);
-    c.eq(b.rd(0x6004).rdata, 0xFF0FFFFFu, "condition bits 55:52 reserved");
+    c.eq(b.rd(0x6004).rdata, 0xFF3FFFFFu, "condition bits 53:52 stored, 55:54 reserved");
     b.wr(0x6008, 0xFFFFFFFF);
     b.wr(0x600C, 0xFFFFFFFF);
     c.eq(b.rd(0x6008).rdata, 0x3FFFFFFFu, "condition bits 95:94 reserved");
@@ -929,6 +1085,10 @@ int main() {
     c.eq(r.beat[2], 1u, "algo post");
     int32_t ex = int32_t(r.beat[22] & 0xFFFFFFFF);
     c.eq(ex, (60 * calc::tower_cos(20)) >> 16, "Ex");
+    // super-tower (3,10) holds the 60, a tau with T = 60 and I = 0
+    c.eq(r.beat[24], (1ull << 31) | (1ull << 30) | (3ull << 25) | (10ull << 20) | 60ull, "tau word");
+    c.expect(!r.beat[25] && !r.beat[26] && !r.beat[27], "invalid tau entries are 0");
+    c.eq(kRecordBeats, 28, "record beats");
   });
 
   run("strobe_and_marker_events", [&](Check& c) {
@@ -1293,6 +1453,131 @@ int main() {
     // count conditions written as 64 bits keep their meaning
     c.expect(calc::condition(1ull | (0ull << 3) | (90ull << 5) | (127ull << 28) | (7ull << 35) | (1ull << 43), l),
              "count condition");
+  });
+
+  run("list_codes_and_tau_conditions", [](Check& c) {
+    auto put = [](calc::CondWord& w, int lo, int width, uint64_t v) {
+      for (int b = 0; b < width; ++b)
+        if ((v >> b) & 1) w[(lo + b) / 32] |= 1u << ((lo + b) % 32);
+    };
+    auto count = [&](int list, int thr, int emin, int emax, int sel, int n) {
+      calc::CondWord w{};
+      put(w, 0, 3, 1);
+      put(w, 3, 2, list & 3);
+      put(w, 52, 1, list >> 2);
+      put(w, 5, 16, thr);
+      put(w, 21, 7, emin);
+      put(w, 28, 7, emax);
+      put(w, 35, 8, sel);
+      put(w, 43, 4, n);
+      return w;
+    };
+    auto pair = [&](int list_a, int list_b) {
+      calc::CondWord w{};
+      put(w, 0, 3, 4);
+      put(w, 3, 2, list_a & 3);
+      put(w, 52, 1, list_a >> 2);
+      put(w, 28, 7, 127);
+      put(w, 35, 8, 0xFF);
+      put(w, 47, 2, list_b & 3);
+      put(w, 53, 1, list_b >> 2);
+      put(w, 87, 7, 127);
+      put(w, 56, 8, 0xFF);
+      return w;
+    };
+
+    calc::Lists l;
+    l.tau[0] = {true, false, 3, 10, 60};
+    l.tau[1] = {true, true, 9, 20, 30};
+    l.eg[0] = {true, 4, 8, 50};
+    l.eg[1] = {true, 6, 9, 45};
+    l.jet[0] = {true, 2, 5, 80};
+    l.jet[1] = {true, 7, 5, 70};
+    l.mu[0].valid = true;
+    l.mu[0].pt = 30;
+    l.mu[1].valid = true;
+    l.mu[1].pt = 20;
+    l.mu[1].eta = 40;
+    l.mu[0].quality = 15;
+    l.mu[0].isolated = true;
+
+    // tau count conditions: ET, row and isolation
+    c.expect(calc::condition(count(4, 30, 0, 9, 0, 2), l), "two taus");
+    c.expect(!calc::condition(count(4, 31, 0, 9, 0, 2), l), "tau ET cut");
+    c.expect(calc::condition(count(4, 60, 0, 9, 0, 1), l), "tau ET at the threshold");
+    c.expect(!calc::condition(count(4, 0, 0, 9, 1, 2), l), "one isolated tau");
+    c.expect(calc::condition(count(4, 0, 0, 9, 1, 1), l), "isolated tau");
+    c.expect(!calc::condition(count(4, 31, 0, 9, 1, 1), l), "isolated tau below the cut");
+    c.expect(calc::condition(count(4, 0, 9, 9, 0, 1), l), "tau at row 9");
+    c.expect(!calc::condition(count(4, 0, 4, 8, 0, 1), l), "no tau in rows 4 to 8");
+    c.expect(calc::condition(count(4, 0, 3, 3, 0xFE, 1), l), "selection bits above bit 0 unused");
+    c.expect(!calc::condition(count(4, 0, 0, 127, 0, 3), l), "two taus only");
+
+    // bit 52 clear keeps the two-bit codes; set, codes 5 to 7 have no objects
+    c.expect(calc::condition(count(0, 45, 0, 19, 1, 2), l), "code 0 e/gamma");
+    c.expect(calc::condition(count(1, 70, 0, 9, 0, 2), l), "code 1 jets");
+    c.expect(calc::condition(count(2, 20, 0, 127, 0, 2), l), "code 2 muons");
+    for (int code : {3, 5, 6, 7}) {
+      c.expect(!calc::condition(count(code, 0, 0, 127, 0xFF, 1), l), "code " + std::to_string(code) + " empty");
+      c.expect(calc::condition(count(code, 0, 0, 127, 0xFF, 0), l), "code " + std::to_string(code) + " count 0");
+    }
+    calc::CondWord b53 = count(0, 45, 0, 19, 1, 2);
+    put(b53, 53, 1, 1);
+    c.expect(calc::condition(b53, l), "bit 53 ignored by a count condition");
+
+    // sum bit index from bits 7:3 only
+    calc::Lists sums;
+    sums.sum_bits = 1u << 5;
+    calc::CondWord sb{};
+    put(sb, 0, 3, 2);
+    put(sb, 3, 5, 5);
+    c.expect(calc::condition(sb, sums), "sum bit 5");
+    put(sb, 52, 1, 1);
+    c.expect(calc::condition(sb, sums), "sum bit 5 with bit 52 set");
+    sums.sum_bits = 1u << 17;
+    calc::CondWord sb17{};
+    put(sb17, 0, 3, 2);
+    put(sb17, 3, 5, 17);
+    put(sb17, 52, 2, 3);
+    c.expect(calc::condition(sb17, sums), "sum bit 17 with bits 52 and 53 set");
+    sums.sum_bits = 0xFFFFFFFFu & ~(1u << 17);
+    c.expect(!calc::condition(sb17, sums), "only bit 17 is read");
+
+    // pairs: taus form none, codes 5 to 7 have no objects
+    c.expect(calc::condition(pair(0, 0), l), "e/gamma pair");
+    c.expect(calc::condition(pair(0, 1), l), "e/gamma and jet");
+    c.expect(calc::condition(pair(1, 2), l), "jet and muon");
+    c.expect(!calc::condition(pair(4, 0), l), "list A tau");
+    c.expect(!calc::condition(pair(0, 4), l), "list B tau");
+    c.expect(!calc::condition(pair(4, 4), l), "tau pair");
+    c.expect(!calc::condition(pair(4, 1), l), "tau and jet");
+    for (int code : {5, 6, 7}) {
+      c.expect(!calc::condition(pair(code, 0), l), "list A code " + std::to_string(code));
+      c.expect(!calc::condition(pair(0, code), l), "list B code " + std::to_string(code));
+    }
+  });
+
+  run("tau_conditions_through_the_table", [](Check& c) {
+    Bank b;
+    b.reset();
+    // condition 3 counts one isolated tau, condition 4 pairs a tau with an e/gamma
+    b.gdl_cond[8 * 3 + 0] = 1u | (0u << 3) | (127u << 28);
+    b.gdl_cond[8 * 3 + 1] = 0x7u | (1u << 3) | (1u << 11) | (1u << 20);
+    b.gdl_cond[8 * 4 + 0] = 4u | (127u << 28);
+    b.gdl_cond[8 * 4 + 1] = 0x7u | (0xFFu << 3) | (1u << 21) | (0xFFu << 24);
+    b.gdl_cond[8 * 4 + 2] = 127u << 23;
+    auto table = b.conds();
+    calc::Lists l;
+    l.tau[0] = {true, true, 0, 0, 20};
+    l.eg[0] = {true, 0, 0, 20};
+    l.eg[1] = {true, 1, 5, 20};
+    auto cond = calc::conditions(table, l);
+    c.expect(cond[3], "isolated tau count from the table");
+    c.expect(!cond[4], "tau pair from the table is false");
+    l.tau[0].iso = false;
+    c.expect(!calc::conditions(table, l)[3], "isolation required");
+    table[4][1] &= ~(1u << 21);
+    c.expect(calc::conditions(table, l)[4], "bit 53 clear names e/gamma");
   });
 
   // rate counters and clear boundaries

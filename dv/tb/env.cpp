@@ -623,6 +623,7 @@ void Env::mirror_write(uint32_t addr, uint32_t data, uint8_t strb) {
   if (addr >= EUL_SHADOW_BASE && addr < EUL_SHADOW_BASE + 0x200) {
     uint32_t& reg = shadow.regs[(addr - EUL_SHADOW_BASE) / 4];
     reg = (reg & ~merged_mask) | (data & merged_mask);
+    shadow.decode();
     return;
   }
   auto table = [&](uint32_t base, uint32_t words, uint32_t* store) {
@@ -819,6 +820,31 @@ void Env::model_crossing(const eul::CrossingResult& x) {
         if (!want_jet.count(o))
           error(hx->index, "jet at row " + std::to_string(std::get<0>(o)) + " column " +
                                std::to_string(std::get<1>(o)) + " not a local maximum", 0, std::get<2>(o));
+    }
+
+    // every tau seed exactly once, in the slot of its column pair
+    std::multiset<std::tuple<int, int, unsigned, bool>> want_tau, got_tau;
+    for (auto& o : brute_taus(towers, *hx->cfg)) want_tau.insert({o.row, o.col, o.et, o.iso});
+    for (int i = 0; i < eul::kRows; ++i)
+      for (int m = 0; m < eul::kTauSlots; ++m) {
+        const eul::calc::Tau& tau = x.taus[i][m];
+        if (!tau.valid) continue;
+        if (tau.eta != i || tau.phi / 2 != m)
+          error(hx->index, "tau at row " + std::to_string(tau.eta) + " column " + std::to_string(tau.phi) +
+                               " in row " + std::to_string(i) + " slot " + std::to_string(m),
+                (static_cast<uint64_t>(i) << 8) | m, (static_cast<uint64_t>(tau.eta) << 8) | (tau.phi / 2));
+        got_tau.insert({tau.eta, tau.phi, tau.et, tau.iso});
+      }
+    if (want_tau != got_tau) {
+      for (auto& o : want_tau)
+        if (got_tau.count(o) != 1)
+          error(hx->index, "tau seed at row " + std::to_string(std::get<0>(o)) + " column " +
+                               std::to_string(std::get<1>(o)) + " reported times", 1, got_tau.count(o));
+      for (auto& o : got_tau)
+        if (!want_tau.count(o))
+          error(hx->index, "tau at row " + std::to_string(std::get<0>(o)) + " column " +
+                               std::to_string(std::get<1>(o)) + " not a seed with that ET and isolation", 0,
+                std::get<2>(o));
     }
 
     ExactSums exact = exact_sums(towers);

@@ -20,7 +20,7 @@
 namespace tb {
 
 constexpr uint64_t kLatency = 96;
-constexpr int kRecordBeats = 24;
+constexpr int kRecordBeats = eul::kRecordBeats;
 constexpr int kWatchdogCycles = 400;
 constexpr int kTableBound = 32;
 

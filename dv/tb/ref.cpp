@@ -7,6 +7,13 @@
 
 namespace tb {
 
+namespace {
+
+constexpr uint32_t kTauSeedThr = 0x1C0;
+constexpr uint32_t kTauIsoFrac = 0x1C4;
+
+}  // namespace
+
 BankCfg::BankCfg() {
   for (auto& r : regs) r = 0;
   regs[EUL_BANK_CAL_OCC_THR / 4] = EUL_RST_CAL_OCC_THR;
@@ -26,6 +33,14 @@ BankCfg::BankCfg() {
   for (unsigned t = 0; t < EUL_NUM_MUO_PT_THR; ++t) regs[EUL_BANK_MUO_PT_THR(t) / 4] = EUL_RST_MUO_PT_THR;
   regs[EUL_BANK_MUO_DUP / 4] = EUL_RST_MUO_DUP;
   regs[EUL_BANK_MUO_ISO_THR / 4] = EUL_RST_MUO_ISO_THR;
+  regs[kTauSeedThr / 4] = 16;
+  regs[kTauIsoFrac / 4] = 16;
+  decode();
+}
+
+void BankCfg::decode() {
+  tau.seed_thr = static_cast<uint16_t>(reg(kTauSeedThr) & 0x1FFFu);
+  tau.iso_frac = static_cast<uint8_t>(reg(kTauIsoFrac) & 0xFFu);
 }
 
 bool BankCfg::masked(int ring, int col) const {
@@ -174,6 +189,40 @@ std::vector<JetObject> brute_jets(const Towers& t, const BankCfg& cfg) {
       int pu = area * static_cast<int>(cfg.density(bin)) / 16;
       int et = std::min(std::max(w - pu, 0), 65535);
       if (et >= static_cast<int>(cfg.jet_thr())) out.push_back({i, j, static_cast<unsigned>(et)});
+    }
+  return out;
+}
+
+std::vector<TauObject> brute_taus(const Towers& t, const BankCfg& cfg) {
+  int st[10][32];
+  for (int i = 0; i < 10; ++i)
+    for (int j = 0; j < 32; ++j) {
+      int sum = 0;
+      for (int dr = 0; dr < 2; ++dr)
+        for (int dc = 0; dc < 2; ++dc) sum += t.e[2 * i + dr][2 * j + dc] + t.h[2 * i + dr][2 * j + dc];
+      st[i][j] = sum;
+    }
+  auto st_at = [&](int i, int j) { return (i < 0 || i > 9) ? 0 : st[i][((j % 32) + 32) % 32]; };
+
+  std::vector<TauObject> out;
+  for (int i = 0; i < 10; ++i)
+    for (int j = 0; j < 32; ++j) {
+      int s = st[i][j];
+      if (s <= static_cast<int>(cfg.tau.seed_thr)) continue;
+      // neighbours off the grid read 0 and are still compared
+      if (!(s > st_at(i - 1, j - 1) && s > st_at(i - 1, j) && s > st_at(i - 1, j + 1) && s > st_at(i, j - 1)))
+        continue;
+      if (!(s >= st_at(i, j + 1) && s >= st_at(i + 1, j - 1) && s >= st_at(i + 1, j) && s >= st_at(i + 1, j + 1)))
+        continue;
+
+      int edge = std::max(std::max(st_at(i - 1, j), st_at(i, j - 1)), std::max(st_at(i, j + 1), st_at(i + 1, j)));
+      int et = s + edge;
+      int square = 0;
+      for (int a = i - 1; a <= i + 1; ++a)
+        for (int b = j - 1; b <= j + 1; ++b) square += st_at(a, b);
+      int64_t iso = square - et;
+      bool isolated = 64 * iso <= static_cast<int64_t>(cfg.tau.iso_frac) * et;
+      out.push_back({i, j, static_cast<unsigned>(et), isolated});
     }
   return out;
 }

@@ -4,6 +4,7 @@
 #include <cstdint>
 #include <vector>
 
+#include "eul_model.h"
 #include "gen.h"
 
 namespace tb {
@@ -15,8 +16,10 @@ struct BankCfg {
   std::array<uint32_t, 320> cal_pu{};
   std::array<uint32_t, 1024> gdl_cond{};
   std::array<uint32_t, 256> gdl_algo{};
+  eul::calc::TauConfig tau;   // decoded from regs by decode()
 
   BankCfg();
+  void decode();
   uint32_t reg(uint32_t offset) const { return regs[offset / 4]; }
   bool masked(int ring, int col) const;
   unsigned occ_thr() const;
@@ -52,11 +55,18 @@ struct JetObject {
   unsigned et;
   bool operator==(const JetObject& o) const { return eta == o.eta && phi == o.phi && et == o.et; }
 };
+struct TauObject {
+  int row, col;
+  unsigned et;
+  bool iso;
+};
 
 // every seed that passes the cuts, by exhaustive search over the grid
 std::vector<EgObject> brute_egamma(const Towers& towers, const BankCfg& cfg);
 // every local maximum at or above the jet threshold
 std::vector<JetObject> brute_jets(const Towers& towers, const BankCfg& cfg);
+// every tau seed with its ET and isolation flag
+std::vector<TauObject> brute_taus(const Towers& towers, const BankCfg& cfg);
 
 // sums in double precision for the tolerance check
 struct ExactSums {

@@ -20,15 +20,21 @@ and records, answers APB accesses, and keeps the intermediate results of the las
 | `super_towers(grid)` | the 10 x 32 super-towers |
 | `jets(grid or st, occ, cfg)` | the 10 x 16 jet slots |
 | `jet_central`, `jet_window`, `jet_local_max`, `jet_et` | the parts of the jet rule at one position |
+| `taus(st, cfg)` | the 10 x 16 tau slots (valid, isolation flag, row, column, ET) |
+| `tau_seed`, `tau_et`, `tau_iso_energy` | the seed test, the ET `T` and the isolation energy `I` at one super-tower |
 | `sums(grid, jets, cfg)` | ET, Ex, Ey, HT, HTx, HTy, MET2, MHT2 and the threshold bits |
 | `muons(in, st, cfg)` | codes, duplicate removal and isolation of the 16 candidates |
 | `sort_desc(key, valid, n)` | stable descending sort of the valid entries, as indices |
-| `sort_egc`, `sort_jets`, `sort_muons` | the three sorted lists |
+| `sort_egc`, `sort_jets`, `sort_muons`, `sort_taus` | the four sorted lists |
 | `track_category(s)` | track match categories of the sorted e/gamma list |
 | `condition(s)`, `algorithm`, `prescale` | the decision logic, on 192-bit condition words (`CondWord`) |
 | `pair_cosh`, `pair_cos` | the CH and CS tables, computed from their formulas with halves rounded away from zero |
 | `pair_m2`, `pair_object`, `pair_deta`, `pair_dphi` | pair mass squared with saturation, common positions and separations |
 | `crc16`, `frame_crc`, `frame_side`, `make_frame` | frame CRC, side bits and a well-formed frame |
+
+`Bank` keeps the registers of one bank as written and decodes them on demand, apart from the tau
+settings, which are held decoded in `Bank::tau` and refreshed by `Bank::set` and `Bank::reset`. A
+register written any other way must be followed by `Bank::decode`.
 
 ## Cycle model
 
@@ -49,7 +55,7 @@ cycle c + 2 before that cycle's frame checks, and `PS_CLEAR` zeroes the accumula
 ahead of the decision whose L1A is issued in c + 14.
 
 `crossing(index)` returns the stored results of a crossing: tag, lanes taking part, lane errors, payloads,
-towers, occupancies, candidates, super-towers, jets, sums, muons, tracks, sorted lists, categories,
+towers, occupancies, candidates, super-towers, jets, taus, sums, muons, tracks, sorted lists, categories,
 condition bits and algorithm bits. `on_crossing` is called after each decision. `lane(l)` gives the lock
 state of a lane, including its skew, mask, sticky flag, error count and phases marked bad.
 
@@ -105,7 +111,7 @@ only bounded.
 * Rate counter reads never end in an error during a pending swap, writes to the rate counters always do,
   and addresses from `0x8200` up are unmapped.
 * Condition words 6 and 7 read as 0 and take writes without an error, and the reserved condition bits
-  `[55:52]`, `[95:94]` and `[127:126]` read as 0.
+  `[55:54]`, `[95:94]` and `[127:126]` read as 0.
 * A candidate of the previous crossing is compared with C's number minus 1, as written. Setting
   `Model::lock_uses_previous_tag` compares it with the number of crossing C-1 instead.
 
@@ -126,6 +132,10 @@ the double-precision mass over 200,000 random pairs and the extremes of ET and s
 `E1 * E2 / 512 + 1`. `cnt_clear_boundary` and `ps_clear_boundary` issue the clear at all ten phases of
 the decision stream and check the first counted decision and the prescaler pattern against an
 independent prescaler.
+The tau cases cover a seam tie between columns 31 and 0, seeds in rows 0 and 9 whose neighbours off the
+grid read 0, a tie across a row boundary, isolation at `64 * I == tau_iso_frac * T` and one unit beyond,
+the order of equal ET in the sorted list, the tau word of a record, the two tau registers across a swap,
+and the 3-bit list codes, including bit 52 on a sum-bit condition and pair conditions that name taus.
 
 ## Mutants
 
@@ -147,3 +157,11 @@ never changed. A mutant counts as killed only when a self-test fails; a build er
 | `decision_cycle` | the veto inputs are sampled in t_n + 94 |
 | `bad_phase` | phase marks are never cleared when all ten are bad |
 | `rule_window` | a trigger rule counts w crossings instead of w-1 |
+| `tau_seam_tie` | a tau seed may equal an earlier neighbour |
+| `tau_iso_equal` | a tau with `64 * I` equal to `tau_iso_frac * T` is not isolated |
+| `tau_edge` | the last edge neighbour of a tau is the diagonal `(i+1,j+1)` |
+| `tau_list_bit` | list A ignores bit 52 |
+| `tau_pair` | a pair condition may name taus |
+| `tau_cond_mask` | condition bits 52 and 53 are not stored |
+| `tau_word` | the tau row is placed one bit low in the record |
+| `tau_seed_mask` | `TAU_SEED_THR` keeps 12 bits |

@@ -88,7 +88,7 @@ no wait state.
 | `gen.cpp` | seeded generators of showers, jets, pile-up, tracks and muons |
 | `stim.cpp` | condition words (count, sum and pair), random menus, mixed traffic, standard thresholds |
 | `link.cpp` | harness lane lock, masks, link readiness and lanes taking part, from the driven words |
-| `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds and jets |
+| `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds, jets and taus |
 | `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
 | `tests.cpp` | the named tests and the test table |
 | `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window, the rise of trigger-enable |
@@ -115,6 +115,9 @@ checks on its own:
   computation from the generated grid;
 * every e/gamma and jet local maximum found by a brute-force search over the
   generated grid is reported exactly once, and nothing else is;
+* every tau seed found by a brute-force search over the super-towers of the
+  generated grid is reported exactly once, with its ET and isolation flag, in
+  the slot of its column pair, and nothing else is;
 * ET equals the harness sum, and Ex and Ey are within `1 + ET/131072` of a
   double-precision sum;
 * register accesses complete with no wait state, and table and rate counter
