@@ -7,13 +7,6 @@
 
 namespace tb {
 
-namespace {
-
-constexpr uint32_t kTauSeedThr = 0x1C0;
-constexpr uint32_t kTauIsoFrac = 0x1C4;
-
-}  // namespace
-
 BankCfg::BankCfg() {
   for (auto& r : regs) r = 0;
   regs[EUL_BANK_CAL_OCC_THR / 4] = EUL_RST_CAL_OCC_THR;
@@ -33,14 +26,14 @@ BankCfg::BankCfg() {
   for (unsigned t = 0; t < EUL_NUM_MUO_PT_THR; ++t) regs[EUL_BANK_MUO_PT_THR(t) / 4] = EUL_RST_MUO_PT_THR;
   regs[EUL_BANK_MUO_DUP / 4] = EUL_RST_MUO_DUP;
   regs[EUL_BANK_MUO_ISO_THR / 4] = EUL_RST_MUO_ISO_THR;
-  regs[kTauSeedThr / 4] = 16;
-  regs[kTauIsoFrac / 4] = 16;
+  regs[EUL_BANK_TAU_SEED_THR / 4] = EUL_RST_TAU_SEED_THR;
+  regs[EUL_BANK_TAU_ISO_FRAC / 4] = EUL_RST_TAU_ISO_FRAC;
   decode();
 }
 
 void BankCfg::decode() {
-  tau.seed_thr = static_cast<uint16_t>(reg(kTauSeedThr) & 0x1FFFu);
-  tau.iso_frac = static_cast<uint8_t>(reg(kTauIsoFrac) & 0xFFu);
+  tau.seed_thr = static_cast<uint16_t>(reg(EUL_BANK_TAU_SEED_THR) & EUL_TAU_SEED_THR_MASK);
+  tau.iso_frac = static_cast<uint8_t>(reg(EUL_BANK_TAU_ISO_FRAC) & EUL_TAU_ISO_FRAC_MASK);
 }
 
 bool BankCfg::masked(int ring, int col) const {
