@@ -1,18 +1,20 @@
 SRT_BUILD := build/srt
 SRT_RTL := rtl/eul_pkg.sv rtl/eul_srt_row.sv rtl/eul_srt_merge.sv rtl/eul_srt_final.sv rtl/eul_srt.sv
-SRT_CONFIGS := eg jet mu
+SRT_CONFIGS := eg jet mu tau
+SRT_JOBS ?= 4
 
 # name, NumIn, NumOut, NumInRows, ItemW, KeyW, OutCycle
 SRT_PARAMS_eg := eg 32 12 10 24 12 22
 SRT_PARAMS_jet := jet 16 12 10 26 16 23
 SRT_PARAMS_mu := mu 16 8 1 34 9 8
+SRT_PARAMS_tau := tau 16 8 10 25 14 23
 
 srt_word = $(word $(2),$(SRT_PARAMS_$(1)))
 
 define SRT_BUILD_RULE
 $(SRT_BUILD)/$(1)/Vsrt_$(1): $(SRT_RTL) rtl/eul_assert.svh dv/srt/srt_tb.cpp dv/srt/srt.mk
 	@mkdir -p $(SRT_BUILD)
-	verilator --cc --exe --build -j 4 --assert --x-assign unique --x-initial unique -Wno-fatal -Irtl rtl/eul_lint.vlt \
+	verilator --cc --exe --build -j $(SRT_JOBS) --assert --x-assign unique --x-initial unique -Wno-fatal -Irtl rtl/eul_lint.vlt \
 	  --top-module eul_srt --prefix Vsrt_$(1) -Mdir $(SRT_BUILD)/$(1) -o Vsrt_$(1) \
 	  -GNumIn=$(call srt_word,$(1),2) -GNumOut=$(call srt_word,$(1),3) \
 	  -GNumInRows=$(call srt_word,$(1),4) -GItemW=$(call srt_word,$(1),5) \
