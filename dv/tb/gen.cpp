@@ -65,6 +65,88 @@ bool Event::empty() const {
   return true;
 }
 
+SuperTowers super_towers(const Event& event) {
+  SuperTowers st{};
+  for (int r = 0; r < kRings; ++r)
+    for (int c = 0; c < kColumns; ++c) st[r / 2][c / 2] += decode(event.em[r][c]) + decode(event.had[r][c]);
+  return st;
+}
+
+unsigned st_at(const SuperTowers& st, int row, int col) {
+  if (row < 0 || row >= kStRows) return 0;
+  return st[row][(col % kStColumns + kStColumns) % kStColumns];
+}
+
+bool tau_local_max(const SuperTowers& st, int row, int col) {
+  unsigned v = st_at(st, row, col);
+  const int earlier[4][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1}};
+  const int later[4][2] = {{0, 1}, {1, -1}, {1, 0}, {1, 1}};
+  for (auto& d : earlier)
+    if (!(v > st_at(st, row + d[0], col + d[1]))) return false;
+  for (auto& d : later)
+    if (!(v >= st_at(st, row + d[0], col + d[1]))) return false;
+  return true;
+}
+
+unsigned tau_et(const SuperTowers& st, int row, int col) {
+  unsigned edge = std::max({st_at(st, row - 1, col), st_at(st, row, col - 1), st_at(st, row, col + 1),
+                            st_at(st, row + 1, col)});
+  return st_at(st, row, col) + edge;
+}
+
+unsigned tau_iso_energy(const SuperTowers& st, int row, int col) {
+  unsigned sum = 0;
+  for (int dr = -1; dr <= 1; ++dr)
+    for (int dc = -1; dc <= 1; ++dc) sum += st_at(st, row + dr, col + dc);
+  return sum - tau_et(st, row, col);
+}
+
+void settle_taus(Event& event) {
+  SuperTowers st = super_towers(event);
+  for (Truth& t : event.truth) {
+    if (t.kind != Truth::tau) continue;
+    t.seed_et = st_at(st, t.eta, t.phi);
+    t.local_max = tau_local_max(st, t.eta, t.phi);
+    t.et = tau_et(st, t.eta, t.phi);
+    t.iso_energy = tau_iso_energy(st, t.eta, t.phi);
+  }
+}
+
+std::vector<Truth> tau_truth(const Event& event, unsigned seed_thr) {
+  std::vector<Truth> taus;
+  for (const Truth& t : event.truth) {
+    if (t.kind != Truth::tau || !t.tau_seed(seed_thr)) continue;
+    bool seen = false;
+    for (const Truth& u : taus) seen |= u.eta == t.eta && u.phi == t.phi;
+    if (!seen) taus.push_back(t);
+  }
+  std::sort(taus.begin(), taus.end(),
+            [](const Truth& a, const Truth& b) { return a.eta != b.eta ? a.eta < b.eta : a.phi < b.phi; });
+  return taus;
+}
+
+std::vector<Truth> find_taus(const Event& event, unsigned seed_thr) {
+  SuperTowers st = super_towers(event);
+  std::vector<Truth> taus;
+  for (int row = 0; row < kStRows; ++row)
+    for (int col = 0; col < kStColumns; ++col) {
+      if (st[row][col] <= seed_thr || !tau_local_max(st, row, col)) continue;
+      Truth t{Truth::tau, row, col, tau_et(st, row, col)};
+      t.seed_et = st[row][col];
+      t.iso_energy = tau_iso_energy(st, row, col);
+      t.local_max = true;
+      taus.push_back(t);
+    }
+  return taus;
+}
+
+std::vector<Truth> sorted_taus(const std::vector<Truth>& rows) {
+  std::vector<Truth> list = rows;
+  std::stable_sort(list.begin(), list.end(), [](const Truth& a, const Truth& b) { return a.et > b.et; });
+  if (list.size() > 8) list.resize(8);
+  return list;
+}
+
 unsigned Gen::uniform(unsigned lo, unsigned hi) {
   return std::uniform_int_distribution<unsigned>(lo, hi)(rng_);
 }
@@ -145,6 +227,66 @@ void Gen::supertower(Event& event, int row, int stcol, unsigned et) {
 void Gen::jet(Event& event, int row, int stcol, unsigned et) {
   supertower(event, row, stcol, et);
   event.truth.push_back({Truth::jet, row, stcol, et});
+}
+
+void Gen::st_deposit(Event& event, int row, int stcol, unsigned et, unsigned had_percent) {
+  if (row < 0 || row >= kStRows) return;
+  // every part of 63 or less has a linear code, so each channel lands exactly up to 252
+  unsigned had = et * had_percent / 100;
+  if (et <= 504) had = std::clamp(had, et > 252 ? et - 252 : 0u, std::min(et, 252u));
+  unsigned em = et - had;
+  for (int q = 0; q < 4; ++q) {
+    int r = 2 * row + q / 2;
+    int c = (2 * ((stcol % kStColumns + kStColumns) % kStColumns) + q % 2) % kColumns;
+    unsigned em_part = em / 4 + (static_cast<unsigned>(q) < em % 4 ? 1 : 0);
+    unsigned had_part = had / 4 + (static_cast<unsigned>(q) < had % 4 ? 1 : 0);
+    event.em[r][c] = static_cast<uint8_t>(em_part < 64 ? em_part : encode(em_part));
+    event.had[r][c] = static_cast<uint8_t>(had_part < 64 ? had_part : encode(had_part));
+  }
+}
+
+namespace {
+
+const int kNeighbour[8][2] = {{-1, -1}, {-1, 0}, {-1, 1}, {0, -1}, {0, 1}, {1, -1}, {1, 0}, {1, 1}};
+const int kEdge[4] = {1, 3, 4, 6};   // up, left, right, down among the neighbours
+
+}  // namespace
+
+void Gen::tau(Event& event, const TauShower& s) {
+  st_deposit(event, s.row, s.col, s.et);
+  int partner = s.partner >= 0 ? kEdge[s.partner] : -1;
+  for (int k = 0; k < 8; ++k) {
+    int r = s.row + kNeighbour[k][0], c = s.col + kNeighbour[k][1];
+    if (k == partner)
+      st_deposit(event, r, c, s.partner_et);
+    else if ((s.ring >> k) & 1u)
+      st_deposit(event, r, c, s.ring_et);
+  }
+  mark_tau(event, s.row, s.col);
+}
+
+TauShower Gen::random_tau(int row, int col, unsigned et, bool isolated) {
+  TauShower s;
+  s.row = row;
+  s.col = (col % kStColumns + kStColumns) % kStColumns;
+  s.et = et;
+  auto inside = [&](int k) { return row + kNeighbour[k][0] >= 0 && row + kNeighbour[k][0] < kStRows; };
+  if (chance(0.5)) {
+    do s.partner = static_cast<int>(uniform(0, 3));
+    while (!inside(kEdge[s.partner]));
+    s.partner_et = et * uniform(20, 80) / 100;
+  }
+  if (!isolated) {
+    for (int k = 0; k < 8; ++k)
+      if (inside(k) && !(s.partner >= 0 && kEdge[s.partner] == k) && chance(0.6)) s.ring |= 1u << k;
+    s.ring_et = et * uniform(15, 45) / 100;
+  }
+  return s;
+}
+
+void Gen::mark_tau(Event& event, int row, int stcol) {
+  Truth t{Truth::tau, row, (stcol % kStColumns + kStColumns) % kStColumns, 0};
+  event.truth.push_back(t);
 }
 
 int Gen::free_track_slot(const Event& event) {

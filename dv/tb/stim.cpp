@@ -1,14 +1,18 @@
 #include "stim.h"
 
+#include <algorithm>
+#include <cstdlib>
+
 #include "eul_regs.h"
 
 namespace tb {
 
 uint64_t cond_count(unsigned object, unsigned thr, unsigned eta_min, unsigned eta_max, unsigned select,
                     unsigned min_count) {
-  return 1ull | (static_cast<uint64_t>(object & 3) << 3) | (static_cast<uint64_t>(thr & 0xFFFF) << 5) |
-         (static_cast<uint64_t>(eta_min & 0x7F) << 21) | (static_cast<uint64_t>(eta_max & 0x7F) << 28) |
-         (static_cast<uint64_t>(select & 0xFF) << 35) | (static_cast<uint64_t>(min_count & 0xF) << 43);
+  return 1ull | (static_cast<uint64_t>(object & 3) << 3) | (static_cast<uint64_t>((object >> 2) & 1) << 52) |
+         (static_cast<uint64_t>(thr & 0xFFFF) << 5) | (static_cast<uint64_t>(eta_min & 0x7F) << 21) |
+         (static_cast<uint64_t>(eta_max & 0x7F) << 28) | (static_cast<uint64_t>(select & 0xFF) << 35) |
+         (static_cast<uint64_t>(min_count & 0xF) << 43);
 }
 
 uint64_t cond_sum(unsigned bit) { return 2ull | (static_cast<uint64_t>(bit & 31) << 3); }
@@ -26,11 +30,13 @@ eul::calc::CondWord cond_pair(const PairLeg& a, const PairLeg& b, const PairWind
   eul::calc::CondWord c{};
   put(c, 0, 3, 4);
   put(c, 3, 2, a.list);
+  put(c, 52, 1, a.list >> 2);
   put(c, 5, 16, a.thr);
   put(c, 21, 7, a.eta_min);
   put(c, 28, 7, a.eta_max);
   put(c, 35, 8, a.select);
   put(c, 47, 2, b.list);
+  put(c, 53, 1, b.list >> 2);
   put(c, 49, 1, w.deta);
   put(c, 50, 1, w.dphi);
   put(c, 51, 1, w.m2);
@@ -80,6 +86,34 @@ void standard_thresholds(Env& env) {
     env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MET2_THR(t)), 4u << (2 * t));
     env.write_ok(EUL_SHADOW(EUL_BANK_SUM_MHT2_THR(t)), 4u << (2 * t));
   }
+}
+
+int tau_showers(Env& env, Event& ev, int count, unsigned et_lo, unsigned et_hi, double isolated) {
+  Gen& g = env.gen;
+  std::vector<std::pair<int, int>> used;
+  for (int i = 0; i < count; ++i) {
+    bool edge = g.chance(0.35);
+    int row = 0, col = 0;
+    bool apart = false;
+    for (int tries = 0; tries < 50 && !apart; ++tries) {
+      row = static_cast<int>(g.uniform(0, kStRows - 1));
+      col = static_cast<int>(g.uniform(0, kStColumns - 1));
+      if (edge && g.chance(0.5))
+        row = g.chance(0.5) ? 0 : kStRows - 1;
+      else if (edge)
+        col = g.chance(0.5) ? 0 : kStColumns - 1;
+      apart = true;
+      for (auto [r, c] : used) {
+        int dc = std::abs(c - col);
+        dc = std::min(dc, kStColumns - dc);
+        if (std::abs(r - row) < 3 && dc < 3) apart = false;
+      }
+    }
+    if (!apart) continue;
+    used.push_back({row, col});
+    g.tau(ev, g.random_tau(row, col, g.uniform(et_lo, et_hi), g.chance(isolated)));
+  }
+  return static_cast<int>(used.size());
 }
 
 uint64_t random_menu(Env& env, const RandomMenu& menu) {

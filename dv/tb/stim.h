@@ -4,10 +4,20 @@
 #include <vector>
 
 #include "env.h"
+#include "eul_regs.h"
 
 namespace tb {
 
-enum Object { egamma = 0, jet = 1, muon = 2, none = 3 };
+// the tau registers of a configuration bank
+#ifndef EUL_BANK_TAU_SEED_THR
+#define EUL_BANK_TAU_SEED_THR 0x1C0u
+#endif
+#ifndef EUL_BANK_TAU_ISO_FRAC
+#define EUL_BANK_TAU_ISO_FRAC 0x1C4u
+#endif
+
+// list codes of three bits, the top one in bit 52 (list A) or 53 (list B)
+enum Object { egamma = 0, jet = 1, muon = 2, none = 3, tau = 4 };
 
 // condition words
 uint64_t cond_count(unsigned object, unsigned thr, unsigned eta_min, unsigned eta_max, unsigned select,
@@ -44,6 +54,9 @@ void random_skews(Env& env, int lo, int hi);
 // mixed traffic: pile-up, a few showers, jets, tracks and muons
 void traffic(Env& env, Event& ev, double occupancy = 0.05);
 void standard_thresholds(Env& env);
+// up to count tau showers at least three super-towers apart, a third of them in
+// rows 0 and 9 or at the seam, seeds from et_lo to et_hi; returns the number placed
+int tau_showers(Env& env, Event& ev, int count, unsigned et_lo, unsigned et_hi, double isolated = 0.5);
 
 // a random menu of count, sum and true conditions over the first conditions, algorithms with
 // truth tables, vetoes and the given prescales; returns the mask written
