@@ -11,6 +11,7 @@
 #include "eul_regs.h"
 #include "stim.h"
 #include "tests_cover.h"
+#include "tests_tau.h"
 
 namespace tb {
 
@@ -1000,7 +1001,7 @@ void test_reset(Env& env) {
       }
     }
   }
-  env.expect(bank_regs == 2 * 75, 0, "bank registers that answered", 2 * 75, bank_regs);
+  env.expect(bank_regs == 2 * 77, 0, "bank registers that answered", 2 * 77, bank_regs);
   std::vector<uint32_t> unmapped = {0x005C, 0x0060, 0x0230, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
                                     0x4140, 0x5200, 0x7400, 0x8200, 0xFFFC};
   for (uint32_t a : unmapped) {
@@ -1161,6 +1162,10 @@ const std::vector<TestCase>& tests() {
       {"trk_window_edges", test_trk_window_edges},
       {"csr_lane_words", test_csr_lane_words},
       {"rule_swap", test_rule_swap},
+      {"tau_showers", test_tau_showers},
+      {"tau_corners", test_tau_corners},
+      {"tau_menus", test_tau_menus},
+      {"tau_swap", test_tau_swap},
   };
   return list;
 }

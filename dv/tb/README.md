@@ -85,13 +85,14 @@ no wait state.
 | File | Contents |
 | --- | --- |
 | `lanes.cpp` | frame builder: start flag, crossing number, CRC-16-CCITT, fault injection |
-| `gen.cpp` | seeded generators of showers, jets, pile-up, tracks and muons |
+| `gen.cpp` | seeded generators of showers, jets, tau showers, pile-up, tracks and muons, and the tau truth of an event |
 | `stim.cpp` | condition words (count, sum and pair), random menus, mixed traffic, standard thresholds |
 | `link.cpp` | harness lane lock, masks, link readiness and lanes taking part, from the driven words |
 | `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds, jets and taus |
 | `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
 | `tests.cpp` | the named tests and the test table |
-| `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window, the rise of trigger-enable |
+| `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window and tau registers, the rise of trigger-enable |
+| `tests_tau.cpp` | tau showers, corner cases and tau conditions against the generator's truth |
 | `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
@@ -186,6 +187,10 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `trk_window_edges` | tracks on the last position inside and the first outside each bound of the track window and on the quality limit |
 | `csr_lane_words` | lane lock, error and mask words read after a fault on one lane of each word |
 | `rule_swap` | the window and count of rule 0 changed at every swap while every crossing asks for an accept |
+| `tau_showers` | tau showers of one or two super-towers, isolated or not, over 10% pile-up, a third of them in rows 0 and 9 or at the seam |
+| `tau_corners` | equal super-towers across the seam and across a row boundary, taus in rows 0 and 9, two taus one super-tower apart, 9 to 16 equal taus, a tau and a photon from one shower, the seed threshold and the isolation cut at equality, each in every fourth crossing and accepted |
+| `tau_menus` | tau count conditions with and without isolation, at eta windows 0, 9, one row and 1 to 8 and at their threshold; a count with list B coding tau, pairs naming taus, a sum condition with bit 52 and list code 5, each beside a twin without the new bits |
+| `tau_swap` | `TAU_SEED_THR` and `TAU_ISO_FRAC` changed at markers of random phase, with a shower between the two thresholds and a tau isolated at one fraction only in the crossing before the marker's and in the marker's; every writable bit, and a threshold above 4096 |
 
 `lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
 clears the prescalers and counters while a resync holds the algorithms idle
@@ -212,3 +217,17 @@ at least five crossings and every window edge and the value one outside it
 were placed (delta-eta and delta-phi of e/gamma pairs move in steps of four
 quarter units, so their one-outside values are reached through a second
 condition whose window sits one inside).
+
+The tau tests take their truth from the generator. `settle_taus` forms the
+super-towers from the generated codes, which are the block's own at unity
+gain with no masks and a zero pile-up table, and gives every shower placed
+its seed test, T and isolation energy. Showers are placed at least three
+super-towers apart and pile-up adds at most 32 to a super-tower, so with a
+seed threshold above 32 the showers placed are exactly the seeds of the
+grid, which `check_placed` confirms by an exhaustive search. The tests
+compare the model's tau rows and sorted list, and the tau beats of every
+record, with this truth. `tau_menus` places photons over its tau showers, so
+it takes its taus from the exhaustive search alone, and evaluates its tau
+count conditions from them. The tests fail when a calorimeter lane takes no part in a crossing they
+check, or when a case, a record or a condition value they need was not seen
+often enough.
