@@ -4,17 +4,8 @@
 #include <vector>
 
 #include "env.h"
-#include "eul_regs.h"
 
 namespace tb {
-
-// the tau registers of a configuration bank
-#ifndef EUL_BANK_TAU_SEED_THR
-#define EUL_BANK_TAU_SEED_THR 0x1C0u
-#endif
-#ifndef EUL_BANK_TAU_ISO_FRAC
-#define EUL_BANK_TAU_ISO_FRAC 0x1C4u
-#endif
 
 // list codes of three bits, the top one in bit 52 (list A) or 53 (list B)
 enum Object { egamma = 0, jet = 1, muon = 2, none = 3, tau = 4 };
