@@ -2,8 +2,10 @@ Design review
 =============
 
 The architecture was reviewed against the requirements before design work
-started, again before the units were built, and a third time when pair
-conditions and rate counters were added (rows P1 to P4). Each row gives a failing case
+started, again before the units were built, a third time when pair
+conditions and rate counters were added (rows P1 to P4), and a fourth time
+for the later features, before the taus were built (rows L1 and L3 concern
+the taus). Each row gives a failing case
 that was worked through the plan, its severity, the change made or the reason
 for none, and the test or run that covers it. Test names are those of the
 regression list in ``dv/tests/cases/regression.txt`` and run under
@@ -175,3 +177,28 @@ it fails, in the known-issues list.
      - Before the first L1A after reset a read is served at once. The
        architecture now says so, and the RTL already did.
      - ``rates`` (read in the first cycle after reset)
+   * - L1
+     - A tau finder of the shape of ``eul_egc`` at a quarter of its width,
+       with its own line buffer, holds about 7,250 flip-flops, and a
+       jet-shaped sorter of twelve entries 5,308. The taus then need about
+       12,600 against a share of 8,000, and the later features end near
+       150,600 flip-flops, over the limit.
+     - high
+     - ``eul_tau`` keeps no line buffer and reads the three super-tower
+       rows that ``eul_jet`` holds, the tau sorter keeps eight entries, and
+       the shares were totalled again with the taus at 10,000 (finder
+       6,000, sorter 4,000).
+     - ``make synth``, with the flip-flops and area of the tau units beside
+       their shares in the README
+   * - L3
+     - The 2-bit list code of a condition takes all four values (e/gamma,
+       jet, muon, none), so a condition such as "at least one isolated tau
+       above 40" cannot be written.
+     - medium
+     - The list codes are widened by one bit each (bit 52 for list A, bit
+       53 for list B), and code 4 names the taus. A pair condition naming
+       the tau list is false.
+     - ``tau_menus`` (tau count conditions with the isolation bit and eta
+       windows at their edges, a tau code in list B of a count condition,
+       pair conditions naming the taus in list A and in list B),
+       ``test-gdl``

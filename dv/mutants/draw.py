@@ -20,7 +20,7 @@ TESTS = {
     "eul_jet": ("jets/1", "jets/1"),
     "eul_sum": ("jets/1", "jets/1"),
     "eul_muo": ("muons/1", "muons/1"),
-    "eul_tau": ("taus/1", "taus/1"),
+    "eul_tau": ("tau_corners/1", "tau_showers/1"),
     "eul_srt": ("srt/1", "srt/1"),
     "eul_trk": ("eg_corners/1", "eg_corners/1"),
     "eul_gdl": ("gdl/1", "gdl/1"),
