@@ -2,7 +2,7 @@
 # make synth wrote for the whole block. With GLS_UNIT one unit is synthesized
 # on its own and takes the place of its instance in eul_top, the rest staying
 # RTL. The harness sources come from dv/tb.mk.
-GLS_UNITS := eul_lnk eul_cal eul_egc eul_jet eul_sum eul_srt_eg eul_srt_jet eul_srt_mu \
+GLS_UNITS := eul_lnk eul_cal eul_egc eul_jet eul_tau eul_sum eul_srt_eg eul_srt_jet eul_srt_mu eul_srt_tau \
 	eul_trk eul_muo eul_gdl eul_tcs eul_daq eul_csr
 GLS_UNIT ?=
 GLS_TEST ?= smoke
