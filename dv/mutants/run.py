@@ -23,7 +23,7 @@ BASE = os.path.join(OUT, "base", "harness")
 COLUMNS = ["id", "file", "line", "old", "new", "operator", "class", "test", "note"]
 UNIT_TESTS = ("srt", "egc", "gdl", "lnk")
 LINKED = ("dv", "include", "syn", "Makefile")
-UNITS = ["eul_lnk", "eul_cal", "eul_egc", "eul_jet", "eul_sum", "eul_muo",
+UNITS = ["eul_lnk", "eul_cal", "eul_egc", "eul_jet", "eul_tau", "eul_sum", "eul_muo",
          "eul_srt", "eul_trk", "eul_gdl", "eul_tcs", "eul_daq", "eul_csr"]
 TOOLS = ("verilator", "slang", "ccache", "g++", "make", "eqy", "sby", "yosys-smtbmc", "yosys-abc",
          "bitwuzla", "yices-smt2")
@@ -302,13 +302,13 @@ def testbench(log):
         return testbench_objects
 
 
-def link(workdir, log, libraries):
+def link(workdir, log, libraries, top_dir=None):
     # the top's objects are linked one by one, because the archive that Verilator merges them into
     # holds a copy of every block library
     objects = testbench(log)
     if not objects:
         return "build error in the testbench"
-    top_dir = os.path.join(BASE, "obj")
+    top_dir = top_dir or os.path.join(BASE, "obj")
     top = sorted(glob.glob(os.path.join(top_dir, "Vdut*.o")))
     if not top:
         return "build error, no objects of the top"
@@ -336,7 +336,7 @@ def build_harness(workdir, log, jobs):
     missing = [l for l in libraries if not os.path.exists(l)]
     if missing:
         return "build error, %s missing" % os.path.basename(missing[0])
-    return link(workdir, log, libraries)
+    return link(workdir, log, libraries, obj)
 
 
 def mutated_blocks(row):
@@ -383,7 +383,7 @@ def build_harness_mutant(row, workdir, log):
     blocks = mutated_blocks(row)
     if blocks is None:
         note(log, "%s is not inside one unit, so the whole harness is built" % row["file"])
-        return build_harness(workdir, log, 1)
+        return build_harness(workdir, log, 1) or unchanged_binary(workdir)
     held = sorted(set(blocks) - set(called_blocks(base_obj, blocks)))
     if not blocks or held:
         return "not run, the top holds %s itself" % (", ".join(held) or unit_files()[row["file"]])
@@ -401,7 +401,7 @@ def build_harness_mutant(row, workdir, log):
         if interface(os.path.join(obj, wrapper)) != interface(os.path.join(base_obj, wrapper)):
             note(log, "the interface of %s changed, so the whole harness is built" % block)
             shutil.rmtree(obj)
-            return build_harness(workdir, log, 1)
+            return build_harness(workdir, log, 1) or unchanged_binary(workdir)
         if same(workdir, os.path.join("obj", prefix), ["*.cpp", "*.h"]):
             note(log, "%s generates the same C++ as in the base build" % block)
             continue
@@ -422,6 +422,11 @@ def build_harness_mutant(row, workdir, log):
     error = link(workdir, log, [block_library(workdir if b in changed else BASE, b) for b in all_blocks(BASE)])
     if error:
         return error
+    return unchanged_binary(workdir)
+
+
+def unchanged_binary(workdir):
+    # a mutant that leaves the binary as it was cannot be judged by running it
     if same(workdir, "", ["Vtb"]):
         return "not run, the mutant's binary equals the base build's"
     return ""
