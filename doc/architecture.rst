@@ -203,6 +203,48 @@ The RAM wrappers carry a behavioural model for simulation and an ASAP7
 mapping, selected by ``EUL_ASAP7``, for synthesis. A pipeline read never
 waits for a RAM port, and nothing depends on RAM contents at power-up.
 
+Taus
+----
+
+``eul_tau`` finds the tau seeds of a super-tower row while ``eul_jet``
+holds it. In the cycle in which ``eul_jet`` puts row ``i+1`` on its output,
+its line buffer holds rows ``i`` and ``i-1``, and ``eul_tau`` takes all
+three, so it needs no line buffer of its own. The row above row 0 and the
+row below row 9 are forced to zero, because the stream carries the rows of
+the neighbouring crossings there.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Stage
+     - Work
+   * - header
+     - row header, seed threshold and isolation fraction of the row's bank
+   * - 1
+     - seeds of all 32 columns, the larger of the rows above and below, and
+       the three-row column sums
+   * - 2
+     - one lane per column pair, on the odd column when it holds the seed:
+       centre, the larger horizontal neighbour, and the 3x3 sum
+   * - 3
+     - largest edge neighbour
+   * - 4
+     - tau ET
+   * - 5
+     - isolation energy, and the isolation fraction times the ET (8x14)
+   * - output
+     - isolation compare and the row of 16 slots, in cycle 32 + ``i``
+
+The compares of a row against the row below are kept for one cycle and read,
+inverted, as the next row's compares against the row above, which saves 128
+of the 288 compares. This relies on the rows of a crossing arriving back to
+back, which an assertion checks, and row 0 ignores the kept compares.
+
+The fourth ``eul_srt`` instance takes the 16 slots of each row and keeps the
+eight taus of largest ET. Its list is ready in cycle 55, with the sorted
+e/gamma list, and ``eul_gdl`` holds it with the jets until the trigger vector
+is formed in cycle 72, so the schedule after the tau rows does not change.
+
 Decision
 --------
 
@@ -355,8 +397,8 @@ Least area is the rule for the block. ``make synth`` maps the design onto
 the ASAP7 RVT cells of the slow corner, leaving out the cells that the
 platform keeps out of the OpenROAD flow, and adds up the Liberty areas of
 the standard cells and of the RAM macros in every unit. With pair
-conditions and rate counters the block comes to 174,878 µm², of which
-21,865 µm² are 214 RAM macros. Three units take 55% of it:
+conditions, rate counters and the taus the block comes to 184,873 µm², of
+which 21,948 µm² are 215 RAM macros. Three units take 52% of it:
 
 .. list-table::
    :header-rows: 1
@@ -368,23 +410,23 @@ conditions and rate counters the block comes to 174,878 µm², of which
      - Total (µm²)
      - Share of block
    * - ``eul_gdl``
-     - 23,300
-     - 39,378
-     - 6,593
-     - 45,971
-     - 26.3%
+     - 23,932
+     - 39,927
+     - 6,676
+     - 46,603
+     - 25.2%
    * - ``eul_egc``
      - 29,000
      - 26,811
      - 0
      - 26,811
-     - 15.3%
+     - 14.5%
    * - ``eul_cal``
      - 16,456
-     - 20,615
+     - 20,557
      - 2,967
-     - 23,582
-     - 13.5%
+     - 23,523
+     - 12.7%
 
 In ``eul_gdl`` the pair kinematics and the pair slots of the 16 condition
 engines are most of the growth from the earlier 26,492 µm². Each engine
@@ -398,6 +440,13 @@ its own. The rest is the ring-pair and window adders and the eight neighbour
 compares of every seed. In ``eul_cal`` flops take 23% of the cell area. The
 logic holds the 256 gain multiplies of a row, and the tower codes wait four
 stages (8,192 flops) for the ring occupancy count.
+
+The taus take 8,659 flip-flops and 9,441 µm² in ``eul_tau`` (4,963 and
+4,648 µm²) and the tau sorter (3,696 and 4,794 µm²), against their share of
+10,000 flip-flops and 14,000 µm². Holding the sorted taus for the trigger
+vector, the taus of the trigger vector and the wider list codes of the
+engines add 632 flip-flops to ``eul_gdl``,
+and the two tau registers 46 to ``eul_csr``.
 
 The engine pair slots are the first place to look for a saving. Streaming
 the pairs of a condition over two engine cycles, or sharing the window

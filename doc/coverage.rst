@@ -154,29 +154,29 @@ the frame ends. The counts are those of the run given under Results.
    * - ``EgSeamTie``
      - ``eul_egc``
      - seed at column 63 beside an equal EM tower at column 0 of its ring
-     - 600
+     - 603
    * - ``JetSeamTie``
      - ``eul_jet``
      - peak at super-tower column 31 beside an equal central sum at column 0
-     - 16549
+     - 16960
    * - ``EgRingFirst``
      - ``eul_egc``
      - e/gamma candidate in ring 0
-     - 8538
+     - 8629
    * - ``EgRingLast``
      - ``eul_egc``
      - e/gamma candidate in ring 19
-     - 4454
+     - 4514
    * - ``MarkerSwapBusy``
      - ``eul_top``
      - bank swap applied at a marker crossing while the derandomizer holds
        six records
-     - 28
+     - 66
    * - ``AllTracksInWindow``
      - ``eul_trk``
      - all 80 tracks of a crossing pass the quality cut and lie in the
        window of one valid cluster
-     - 150
+     - 153
    * - ``ResyncMidOrbit``
      - ``eul_tcs``
      - resync applied at a crossing other than a marker crossing while
@@ -205,41 +205,59 @@ the frame ends. The counts are those of the run given under Results.
    * - ``CondCountHolds``
      - ``eul_gdl_eng``
      - count condition (type 1) true
-     - 202063
+     - 211310
    * - ``CondSumBitHolds``
      - ``eul_gdl_eng``
      - sum-bit condition (type 2) true
-     - 52605
+     - 54324
    * - ``CondTrueHolds``
      - ``eul_gdl_eng``
      - true condition (type 3) true
-     - 105252
+     - 106547
    * - ``CondPairHolds``
      - ``eul_gdl_eng``
      - pair condition (type 4) true
-     - 51468
+     - 52198
    * - ``StallFirstBeat``
      - ``eul_daq``
      - ``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low at the first beat
        of a record
-     - 2822
+     - 3074
    * - ``StallLastBeat``
      - ``eul_daq``
      - the same at the last beat
-     - 1137
+     - 1140
    * - ``JetPileupClamp``
      - ``eul_jet``
      - window occupancy of 512, so the pile-up bin is clamped at 15
-     - 574
+     - 588
    * - ``AllPhasesMarked``
      - ``eul_lnk``
      - failed candidate frame of a hunting lane that sets its tenth
        bad-phase mark, which clears all ten
      - 16
+   * - ``TauIsolated``, ``TauNotIsolated``
+     - ``eul_tau``
+     - valid tau in a tau row with its isolation flag set, and with it clear
+     - 137365, 24746
+   * - ``TauSeamTie``
+     - ``eul_tau``
+     - tau seed at super-tower column 31 beside an equal super-tower at
+       column 0
+     - 268
+   * - ``TauListFullTie``
+     - ``eul_top``
+     - sorted tau list of eight valid taus with equal ETs in two neighbouring
+       entries
+     - 289
+   * - ``CondTauHolds``
+     - ``eul_gdl_eng``
+     - count condition (type 1) on the tau list true
+     - 7789
 
 A condition of type 0 can never be true, so it has no point.
 ``CondPairHolds`` (a pair condition of type 4 true) is a required point
-like the others, with a count of 51468.
+like the others, with a count of 52198.
 
 The tests ``cover_pileup_clamp``, ``cover_phase_marks``, ``cover_swap_busy``,
 ``cover_rules`` and ``cover_tracks_window`` (``dv/tb/tests_cover.cpp``) give
@@ -250,10 +268,10 @@ test.
 Results
 -------
 
-Measured by ``make coverage COVERAGE_JOBS=2`` on the 122 runs of the
-regression list, all of which passed. After the exclusions below, 759 of
-760 line points (99.9%) and 950 of 950 branch points (100.0%) are hit, and
-all 31 required cover points are hit. Every unit meets 90% of its lines and
+Measured by ``make coverage COVERAGE_JOBS=2`` on the 132 runs of the
+regression list, all of which passed. After the exclusions below, 859 of
+860 line points (99.9%) and 1,022 of 1,022 branch points (100.0%) are hit,
+and all 36 required cover points are hit. Every unit meets 90% of its lines and
 of its branches. ``eul_top`` is not measured, for the reason given under
 What is counted.
 
@@ -351,6 +369,12 @@ What is counted.
      - 35/35
      - 100.0%
      - 5
+   * - ``eul_tau``
+     - 30/30
+     - 100.0%
+     - 30/30
+     - 100.0%
+     - 5
    * - ``eul_muo``
      - 29/29
      - 100.0%
@@ -358,27 +382,27 @@ What is counted.
      - 100.0%
      - 6
    * - ``eul_srt_row``
-     - 51/51
+     - 68/68
+     - 100.0%
+     - 40/40
+     - 100.0%
+     - 0
+   * - ``eul_srt_merge``
+     - 66/66
      - 100.0%
      - 30/30
      - 100.0%
      - 0
-   * - ``eul_srt_merge``
-     - 44/44
-     - 100.0%
-     - 20/20
-     - 100.0%
-     - 0
    * - ``eul_srt_final``
-     - 48/48
+     - 72/72
      - 100.0%
-     - 28/28
+     - 42/42
      - 100.0%
      - 0
    * - ``eul_srt``
-     - 4/4
+     - 5/5
      - 100.0%
-     - 10/10
+     - 12/12
      - 100.0%
      - 0
    * - ``eul_trk``
@@ -400,9 +424,9 @@ What is counted.
      - 100.0%
      - 17
    * - ``eul_gdl_eng``
-     - 39/40
-     - 97.5%
-     - 30/30
+     - 40/41
+     - 97.6%
+     - 32/32
      - 100.0%
      - 2
    * - ``eul_gdl_algo``
@@ -412,9 +436,9 @@ What is counted.
      - 100.0%
      - 0
    * - ``eul_gdl``
-     - 34/34
+     - 37/37
      - 100.0%
-     - 46/46
+     - 48/48
      - 100.0%
      - 6
    * - ``eul_tcs_rules``
@@ -436,9 +460,9 @@ What is counted.
      - 100.0%
      - 9
    * - ``eul_daq``
-     - 41/41
+     - 43/43
      - 100.0%
-     - 75/75
+     - 77/77
      - 100.0%
      - 29
    * - ``eul_csr_bank``
@@ -460,11 +484,11 @@ What is counted.
      - -
      - 15
    * - total
-     - 759/760
+     - 859/860
      - 99.9%
-     - 950/950
+     - 1,022/1,022
      - 100.0%
-     - 168
+     - 173
 
 The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
 Only the top-level regression list is run.

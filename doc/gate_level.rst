@@ -229,6 +229,12 @@ unknown before the first edge.
 Whole block
 -----------
 
+The whole-block checks of this section were run on the netlist of release
+1.0, before the taus were added. The netlist with the taus has been through
+``make synth`` (18 min 16 s at a peak of 5.9 GB, 133,862 flip-flops) but not
+through the whole-block gate-level checks. Its tau units are checked one at
+a time (Units).
+
 ``make synth`` (``/usr/bin/time -v`` around it) took 17 min 51 s with a
 peak of 5.5 GB, beside three layouts in their early stages and simulation
 builds. The netlist has 1,170,860 cells and 124,525 flip-flops outside the

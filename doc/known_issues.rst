@@ -81,8 +81,9 @@ Targets not yet met or not yet measured
   slack of the routed units. The full unit has not been routed.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
-  by ``make synth``. The block total (124,525, with pair conditions
-  and rate counters) is well under the limit.
+  by ``make synth``. The block total (133,862, with pair conditions,
+  rate counters and the taus) is under the limit by 16,138, of which the
+  later features still to be built are planned to take about 10,300.
 * The 80 register-file tiles of the ``eul_gdl`` condition and algorithm
   tables are half full (16 of 32 rows). A tile returns one row per cycle,
   and the active bank's eight rows must be read in eight of the ten cycles

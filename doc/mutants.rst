@@ -326,7 +326,7 @@ run), or if more than two rows are waived. It needs ``verilator``,
 Results
 -------
 
-The table holds two draws. The first (seed 1) gave 30 rows, two or three
+The table holds three draws. The first (seed 1) gave 30 rows, two or three
 per unit, 15 in control and 15 in data lines. Pair conditions, rate
 counters and the reduced layout parameters later changed three drawn lines.
 The old text of ``m05`` in ``eul_cal.sv`` is now on six lines and that of
@@ -336,8 +336,31 @@ their notes, and a second draw (seed 1, ``--add 3``) added ``m31`` to
 ``m33``. The draw named ``menus`` as the test of ``m32``, a fault in the
 rate counter update of ``eul_tcs_rate.sv``, because that is the test it
 gives every ``eul_tcs`` line. ``menus`` reads no rate counter, so the test
-of ``m32`` was set to ``rates`` by hand before the row was run. Of the 30
-active rows, 16 are in control and 14 in data lines.
+of ``m32`` was set to ``rates`` by hand before the row was run. The third
+draw (seed 28, ``--add 4 --unit eul_tau``) took its rows from ``eul_tau``
+alone when the taus were added, ``m34`` to ``m37``, two in control and two
+in data lines. ``--unit`` limits the lines of an added draw to one unit, so
+that a new unit gets rows of its own, and changes nothing else in the draw.
+Of the 34 active rows, 18 are in control and 16 in data lines.
+
+The tau change moved the line of ``m24`` in ``eul_daq.sv`` from 212 to 220,
+below the new tau word function. Its old text is on two lines of the file,
+so the runner could not find it by text and reported it as ``line gone``.
+The row's line number was set to 220 by hand, the line whose text it was
+drawn from, and the row is unchanged otherwise.
+
+The first run of the tau rows found a fault in the runner. A mutant in a
+file outside the units that the runner builds as blocks makes it build the
+whole harness, but the link then took the top's objects from the base build
+instead of the new ones. ``eul_tau`` was not yet in the runner's list of
+units, so its code sat in the top, and ``m34`` to ``m37`` ran unmutated and
+survived. The runner now links the top objects of the copy it built,
+reports a mutant whose binary equals the base build's as not run, and
+builds ``eul_tau`` as a block like the other units. The earlier rows are
+not affected, because every one of them is in a unit that was built as a
+block, whose library the link took from the copy. Run again on a scratch
+copy of the tree with only ``m24`` and ``m34`` to ``m37`` in its table, all
+five were killed, in 3 to 19 s each after a base build of 313 s.
 
 Every mutant that survived its first test was resolved as follows.
 
@@ -637,7 +660,8 @@ harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
      - control
      - ``invert``
      - ``daq/1``
-     - killed (time from the CI run, the row did not run in the earlier one)
+     - killed (time from the CI run, the row did not run in the earlier one;
+       line set to 220 after the tau change)
      - 54
    * - ``m25``
      - ``eul_muo``
@@ -702,3 +726,31 @@ harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
      - ``muons/1``
      - equivalent by ``muo_equiv`` (survived ``muons/1`` first)
      - 668
+   * - ``m34``
+     - ``eul_tau``
+     - control
+     - ``invert``
+     - ``tau_corners/1``
+     - killed (time from the scratch run)
+     - 6
+   * - ``m35``
+     - ``eul_tau``
+     - data
+     - ``swap``
+     - ``tau_showers/1``
+     - killed (time from the scratch run)
+     - 15
+   * - ``m36``
+     - ``eul_tau``
+     - data
+     - ``drop``
+     - ``tau_showers/1``
+     - killed (time from the scratch run)
+     - 15
+   * - ``m37``
+     - ``eul_tau``
+     - control
+     - ``invert``
+     - ``tau_corners/1``
+     - killed (time from the scratch run)
+     - 19

@@ -100,13 +100,23 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_daq``
-     - full
-     - 15,208
-     - 1,779.6
+     - full, 28-beat records
+     - 15,749
+     - 1,825.6
      - 3,112.2
-     - +1,092.2
-     - +3.1
-     - +82.6
+     - +1,093.4
+     - +2.7
+     - +61.1
+     - 0
+     - 0
+   * - ``eul_tau``
+     - full
+     - 46,660
+     - 5,884.4
+     - 0
+     - +582.8
+     - +6.5
+     - +79.2
      - 0
      - 0
    * - ``eul_srt``

@@ -3,15 +3,16 @@
 Eulachon-L1T is a single-chip Level-1 trigger decision processor in
 SystemVerilog for ASAP7 at 400 MHz. Every 25 ns crossing (ten cycles) it takes
 1,280 calorimeter towers, 80 tracks and 16 muons over 76 skewed lanes, finds
-isolated electrons, photons, jets, muons and energy sums, evaluates 64
-programmable algorithms, and issues one accept or reject at a fixed latency of
-96 cycles. Accepted events leave as 24-beat records on a 64-bit AXI4-Stream
-master, and an APB4 slave configures the block.
+isolated electrons, photons, jets, tau candidates, muons and energy sums,
+evaluates 64 programmable algorithms, and issues one accept or reject at a
+fixed latency of 96 cycles. Accepted events leave as 28-beat records on a
+64-bit AXI4-Stream master, and an APB4 slave configures the block.
 
 ```
  64 cal lanes -+              +-> eul_egc -> eul_srt(eg) -> eul_trk ---+
   8 trk lanes -+-> eul_lnk -> eul_cal -> eul_jet -> eul_srt(jet) ------+-> eul_gdl -> eul_tcs -> L1A
-  4 muo lanes -+     |  |          |  \-> eul_muo -> eul_srt(mu) -------+      |           |
+  4 muo lanes -+     |  |          |     |\-> eul_tau -> eul_srt(tau) --+      |           |
+                     |  |          |     \--> eul_muo -> eul_srt(mu) ---+      |           |
                      |  |          +---> eul_sum <- (jet rows) ---------+      v           v
                      |  +-> tracks to eul_trk                               eul_daq <-----+-> AXI4-Stream
                      +----> muon words to eul_muo                eul_csr <-> APB4, every unit
@@ -44,19 +45,25 @@ master, and an APB4 slave configures the block.
 * Jets at local maxima of the central 2x2 super-tower sum, 4x4 window
   energies with area-scaled pile-up subtraction.
 * ET, Ex, Ey, HT and jet vector sums, squared missing-energy thresholds.
+* Tau candidates at 3x3 local maxima of the super-towers with the e/gamma
+  tie rule, ET from the seed and its largest edge neighbour, and an
+  isolation flag from a multiply and a compare, read from the super-tower
+  line buffer of the jets.
 * Muons with pT codes, duplicate removal across lane boundaries and
   isolation, in two candidate sets.
-* Three streaming rank sorters (12 e/gamma, 12 jets, 8 muons), track
+* Four streaming rank sorters (12 e/gamma, 12 jets, 8 muons, 8 taus), track
   matching with good, mismatch and no-track categories.
-* 128 conditions on 16 engines: object counts, sum bits, and pairs among
-  the four leading objects of two lists with delta-eta, delta-phi and
+* 128 conditions on 16 engines: object counts of e/gamma, jets, muons and
+  taus, sum bits, and pairs among the four leading objects of two of the
+  e/gamma, jet and muon lists with delta-eta, delta-phi and
   mass-squared windows from cosh and cos tables. 64 algorithms with truth
   tables, exact fractional prescalers and masks.
 * Trigger-enable guard after reset and resync, orbit and crossing counters,
   four trigger rules, DAQ-busy and derandomizer vetoes.
 * 128 rate counters (before and after prescale, counted before the mask and
   the vetoes) in register-file RAM, read through APB under traffic.
-* Eight-record derandomizer with busy at six, AXI4-Stream output.
+* Eight-record derandomizer with busy at six, AXI4-Stream output of 28-beat
+  records that carry the sorted objects of all four lists.
 * Banks A and B for every register and table, swap at an orbit marker and
   copy of the new active bank into the shadow bank.
 
