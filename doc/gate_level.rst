@@ -206,9 +206,62 @@ in every unit. Linking took 1 to 2 s and the test 4 to 8 s. ``eul_gdl`` and
      - 5 s, 13 s, 219 s
      - 0.86 GB
 
+The table above was taken before the taus were added. With the taus, the
+two new units and the units whose RTL changed were run again one after
+another with ``GLS_JOBS=1``, beside layout runs and ``make mutants``:
+``make gls`` and ``make gls-reset`` with ``GLS_UNIT`` set to ``eul_tau``,
+``eul_srt_tau`` (the tau sorter), ``eul_jet``, ``eul_daq`` and ``eul_csr``.
+``smoke`` checked 339 decisions and 79 records of each run (3,487 cycles),
+whose records carry the tau beats, with no mismatch and no assertion, and
+the reset check passed on each. ``eul_gdl``, whose RTL also changed, has not
+been run again.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Blocks
+     - ``smoke``, reset check
+     - Synthesis, mapping, Verilator build
+     - Peak memory
+   * - ``eul_tau``
+     - 34,053
+     - 1
+     - pass, pass
+     - 7 s, 8 s, 186 s
+     - 0.85 GB
+   * - ``eul_srt`` (tau)
+     - 36,795
+     - 4
+     - pass, pass
+     - 19 s, 11 s, 457 s
+     - 1.12 GB
+   * - ``eul_jet``
+     - 55,240
+     - 1
+     - pass, pass
+     - 14 s, 12 s, 311 s
+     - 1.44 GB
+   * - ``eul_daq``
+     - 9,625
+     - 1
+     - pass, pass
+     - 2 s, 2 s, 181 s
+     - 0.62 GB
+   * - ``eul_csr``
+     - 37,289
+     - 2
+     - pass, pass
+     - 4 s, 13 s, 331 s
+     - 0.87 GB
+
+The reset checks of these five took under 15 s each at 0.1 to 0.7 GB.
+
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the
-preparation above, and has not been run again. Each of those runs took
+preparation above, and has not been run again on the units that the taus
+left unchanged. Each of those runs took
 under five minutes at 0.2 to 3.9 GB.
 
 ``eul_gdl`` passes ``smoke`` when built in blocks, with ``GLS_MEM_KB`` at

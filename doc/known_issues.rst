@@ -3,8 +3,11 @@ Known issues
 
 Each entry is a known failure, an unmet target or a weakness of the
 verification, with its reason. No test of the regression list fails at
-present (``dv/tests/known_failing.txt`` is empty), and every feature of the
-requirements is built.
+present (``dv/tests/known_failing.txt`` is empty). Every feature of release
+1.0 and the tau candidates are built. The other later features of the
+requirements are not built yet: the z-vertex association of tracks, the
+track-based isolation, the boosted-tree score and the spy and playback
+buffers.
 
 Targets not yet met or not yet measured
 ---------------------------------------
@@ -93,6 +96,17 @@ Targets not yet met or not yet measured
   algorithm rows would fit into the free rows of the condition tiles as two
   rows of 2,976 bits per bank, but reading them would take the two cycles
   that APB accesses need.
+* The condition table of ``eul_gdl`` is routed (``doc/timing.rst``) at
+  the row width of release 1.0, 2,944 bits in 64 tiles. The tau list codes
+  widened the row to 2,976 bits, which takes a 65th tile, and the table has
+  not been routed at that width. The reduced run of the whole ``eul_gdl``
+  was also made before the taus, and the unit's held tau list and the tau
+  inputs of its engines are not in it. The condition engine was routed
+  again with the taus.
+* ``eul_csr`` keeps a flip-flop at bit 30 of every bank word whose
+  implemented bits do not include bit 30, 39 per bank (``make
+  synth-unit UNIT=eul_csr``). Those bits stay 0, which ``csr_copy`` proves,
+  so only area is lost. The cause in the write path has not been found.
 * The pair lanes of ``eul_gdl`` hold a 30-bit add with a saturating select
   in their last stage, and the condition engines a six-way select of the
   pair kinematics ahead of 32-bit window compares.
@@ -192,6 +206,17 @@ Verification gaps
   failed candidate marks its phase, a candidate that would lock in the drop
   cycle), the harness lane state makes the same choices as the model, which
   are listed in ``dv/model/README.md``.
+* The truth that the tau tests check against (``tau_showers``,
+  ``tau_corners``, ``tau_menus``, ``tau_swap``) is computed from the
+  super-tower grid at unity gain, with no masks, an empty pile-up table and
+  every calorimeter lane taking part, so those tests run only with that
+  configuration. Taus under other calorimeter settings are checked against
+  the model alone, in every other test.
+* Pair conditions with the reserved list codes 5 to 7 are not exercised.
+  Only a count condition with code 5 is (``tau_menus``).
+* No proof covers the content of the tau word of a record. The reduced
+  records of ``daq_order`` end with the sums word, and the tau beats are
+  compared with the model in simulation only.
 * The muons of the ``pairs`` test are kept off neighbouring lanes, because
   the harness's own evaluation of pair conditions does not model duplicate
   removal. The model does, and the scoreboard compares every decision with

@@ -360,7 +360,12 @@ builds ``eul_tau`` as a block like the other units. The earlier rows are
 not affected, because every one of them is in a unit that was built as a
 block, whose library the link took from the copy. Run again on a scratch
 copy of the tree with only ``m24`` and ``m34`` to ``m37`` in its table, all
-five were killed, in 3 to 19 s each after a base build of 313 s.
+five were killed, in 3 to 19 s each after a base build of 313 s. A full
+run of ``make mutants MUTANT_JOBS=2`` on the tree with the fix then ended
+with 30 killed, 3 equivalent, 0 survived and 1 waived, with 3 rows removed,
+in 760 s of wall time, beside two layout runs. The compiler cache was warm,
+so the base build of the top-level harness took 57 s, and the tau rows took
+5 to 14 s each.
 
 Every mutant that survived its first test was resolved as follows.
 

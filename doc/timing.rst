@@ -140,13 +140,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_gdl_eng``
-     - full, one of the 16 condition engines of ``eul_gdl`` (``Copies 8``)
-     - 16,417
-     - 1,627.4
+     - full, one of the 16 condition engines of ``eul_gdl`` (``Copies 8``), with the tau list
+     - 16,756
+     - 1,667.6
      - 0
-     - +844.2
-     - +7.9
-     - +86.1
+     - +978.9
+     - +11.1
+     - +91.2
      - 0
      - 0
    * - ``eul_gdl_tbl``
@@ -299,6 +299,50 @@ Areas are in square micrometres and slacks in picoseconds.
      - +106.9
      - 0
      - 0
+
+Tau units
+~~~~~~~~~
+
+With the taus, the two new units and the units whose RTL changed were taken
+through the flow again at their full size on the RTL with the taus:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Wall time, peak memory
+   * - ``eul_tau``
+     - ``make pnr UNIT=eul_tau``
+     - 57 min, 13.1 GB
+   * - tau sorter
+     - ``make pnr UNIT=eul_srt RUN=eul_srt_tau PARAMS="NumIn 16 NumOut 8 NumInRows 10 ItemW 25 KeyW 14 OutCycle 23"``
+     - TAU_SRT_TIME
+   * - ``eul_daq``
+     - ``make pnr UNIT=eul_daq``
+     - 1 h 4 min, 6.7 GB
+   * - condition engine
+     - ``make pnr UNIT=eul_gdl_eng PARAMS="Copies 8"``
+     - 57 min, 9.6 GB, of which 15 min before its first detailed route was
+       stopped and 41 min for the rest
+   * - ``eul_csr``
+     - ``make pnr UNIT=eul_csr``
+     - CSR_TIME
+
+All five are routed clean at both corners (Routed results). ``eul_tau`` is
+46,660 instances, past the 40,000 cells at which a unit may be run reduced,
+and it was run whole. The tau sorter has the shape of its instance in
+``eul_top`` and leaves nothing out. The rows of ``eul_daq``, the condition
+engine and ``eul_csr`` replace the runs on the RTL before the taus, which
+were also routed clean: ``eul_daq`` at +1,092.2 ps, +3.1 ps and +82.6 ps,
+the engine at +844.2 ps, +7.9 ps and +86.1 ps, and ``eul_csr`` at +220.0
+ps, +6.7 ps and +72.5 ps (setup at WC, hold at BC and at WC). The runs were
+made with ``NUM_CORES`` of 2 or 3 beside each other, and detailed routing
+was held back, with the process stopped, until the memory of the machine
+could take it. The first detailed route of the tau sorter was stopped by
+the kernel for memory at 13 GB, at 80 percent of its first pass, beside the
+route of ``eul_tau``, and the first route of the engine was ended by hand
+to make room. Both were started again from their global-route databases.
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
