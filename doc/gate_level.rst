@@ -210,11 +210,11 @@ The table above was taken before the taus were added. With the taus, the
 two new units and the units whose RTL changed were run again one after
 another with ``GLS_JOBS=1``, beside layout runs and ``make mutants``:
 ``make gls`` and ``make gls-reset`` with ``GLS_UNIT`` set to ``eul_tau``,
-``eul_srt_tau`` (the tau sorter), ``eul_jet``, ``eul_daq`` and ``eul_csr``.
-``smoke`` checked 339 decisions and 79 records of each run (3,487 cycles),
-whose records carry the tau beats, with no mismatch and no assertion, and
-the reset check passed on each. ``eul_gdl``, whose RTL also changed, has not
-been run again.
+``eul_srt_tau`` (the tau sorter), ``eul_jet``, ``eul_daq``, ``eul_csr`` and
+``eul_gdl`` (with ``GLS_MEM_KB=8000000``, as before). ``smoke`` checked 339
+decisions and 79 records of each run (3,487 cycles), whose records carry the
+tau beats, with no mismatch and no assertion, and the reset check passed on
+each.
 
 .. list-table::
    :header-rows: 1
@@ -255,8 +255,15 @@ been run again.
      - pass, pass
      - 4 s, 13 s, 331 s
      - 0.87 GB
+   * - ``eul_gdl``
+     - 317,826
+     - 7
+     - pass, pass
+     - 127 s, 130 s, 1,517 s
+     - 6.46 GB
 
-The reset checks of these five took under 15 s each at 0.1 to 0.7 GB.
+The reset checks took under 15 s each at 0.1 to 0.7 GB, and 86 s at 3.6 GB
+for ``eul_gdl``.
 
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the

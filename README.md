@@ -105,8 +105,8 @@ shape is routed clean at both corners, whole or at the reduced sizes given
 below and in `doc/timing.rst`. Every unit's netlist passes the `smoke` test
 in place of its RTL and leaves reset from X with its control outputs known,
 and the whole netlist of release 1.0 passes the reset check. With the taus,
-the new and changed units except `eul_gdl` were checked again at gate level
-one at a time, and the whole netlist was synthesized but not checked. The
+the new and changed units were checked again at gate level one at a time,
+and the whole netlist was synthesized but not checked. The
 gate-level `smoke` figure of the release is that unit by unit check, because the build of the whole
 netlist for `smoke` has not finished (below). `doc/known_issues.rst` lists
 no data corruption and no hang. It lists unmet targets, the reduced sizes
@@ -123,11 +123,11 @@ of the layouts and the limits of the checks.
 | cover points of the test plan | 36 of 36 hit, including a pair condition true, an isolated and a non-isolated tau, a tau at the phi seam, a full tau list with ties and a tau condition true | all hit | `make coverage` |
 | formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | of 34 active rows, 4 of them drawn from `eul_tau`: 30 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 760 s with a warm compiler cache, every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 132 passed, 0 failed in 34 min 1 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) beside the gate-level build of the whole netlist, 1,154 s of it `make mutants` | under an hour on two cores, aim half an hour | `.ci/run` |
+| CI run | 142 passed, 0 failed in 40 min 33 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) beside two layouts and a gate-level build, 1,412 s of it `make mutants` | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 133,862, of which the taus add 9,337 to release 1.0's 124,525 | under 150,000 | `make synth` |
 | taus against their share | `eul_tau` 4,963 flip-flops and 4,648 µm², the tau sorter 3,696 and 4,794 µm², together 8,659 and 9,441 µm²; the tau list adds 632 flip-flops, 549 µm² of cells and one 82 µm² register-file tile (the wider condition row) to `eul_gdl`, and the tau registers 46 flip-flops to `eul_csr` | taus 10,000 flip-flops (finder 6,000, sorter 4,000) and 14,000 µm²; decision, readout and registers 2,000 and 3,000 µm² for all later features | `make synth` |
 | area | 184,873 µm² (162,926 µm² standard cells, 21,948 µm² in 215 RAM macros) | least area | `make synth` |
 | setup at 2.5 ns before placement, data pins only | met by every unit, least slack 851 ps (`eul_csr`, `paddr_i` to `prdata_o`), `eul_tau` 1,495 ps; buffer trees not counted | 400 MHz | `make synth` |
 | setup and hold at 2.5 ns, routed | routed clean, setup at WC, hold at BC and WC, no DRC violation, no unrouted net: `eul_tcs` with its rate counters (+838, +6.9, +70 ps), `eul_daq` (+1,092, +3.1, +83), `eul_trk` (+912, +7.5, +57), `eul_csr` (+220, +6.7, +73), the muon-shaped `eul_srt` (+1,169, +10.3, +82), `eul_muo` reduced to 2 of its 4 muon lanes (+213, +9.7, +90), `eul_jet` reduced to 12 of 32 super-tower columns (+883, +3.5, +69), the jet-shaped `eul_srt` reduced to 6 of 12 list entries (+1,053, +8.6, +78), the e/gamma-shaped `eul_srt` reduced to 20 of 32 inputs and 6 of 12 list entries (+1,069, +9.8, +73), `eul_egc` reduced to 4 of 32 blocks (+1,046, +7.1, +75), `eul_lnk` reduced to 16 of 76 lanes (+88, +17.2, +104), `eul_sum` reduced to 4 of 16 column groups, 4 of 16 jet slots and one axis (+481, +6.7, +69), and of `eul_gdl` one algorithm unit (+1,034, +11.2, +85), one condition engine (+844, +7.9, +86), the algorithm table (+1,019, +8.1, +74), the pair unit reduced to 3 of its 7 lanes (+728, +7.0, +75) and the whole unit reduced to 2 engines, 8 algorithm units and 1 pair lane (+797, +7.8, +7.2), `eul_cal` reduced to 4 of 64 columns (+622, +37.7, +86) and the condition table of `eul_gdl` at full width (+583, +28.1, +92); reduced sizes in `doc/timing.rst` | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
-| gate-level checks, one unit's netlist at a time | `smoke` passes with the netlist of each of the 14 units and shapes in place of its RTL, every netlist built in hierarchical blocks (peak 0.6 to 6.7 GB, builds of 2 to 31 min on a loaded machine; `eul_gdl` with the memory limit raised to 8 GB); reset from X leaves every valid, ready and strobe output known in all 14 (0.2 to 3.9 GB, under 5 min each) (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
+| gate-level checks, one unit's netlist at a time | with the taus, `smoke` (339 decisions, 79 records with their tau beats) and the reset check from X pass with the netlist of `eul_tau`, the tau sorter, `eul_jet`, `eul_daq`, `eul_csr` and `eul_gdl` in place of its RTL (peak 0.6 to 6.5 GB); before the taus, `smoke` passed with the netlist of each of the 14 units and shapes in place of its RTL, every netlist built in hierarchical blocks (peak 0.6 to 6.7 GB, builds of 2 to 31 min on a loaded machine; `eul_gdl` with the memory limit raised to 8 GB); reset from X leaves every valid, ready and strobe output known in all 14 (0.2 to 3.9 GB, under 5 min each) (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
 | gate-level checks, whole netlist (1,170,860 cells) | reset from X in Icarus passes: L1A valid and accept, AXI4-Stream valid and last, APB ready and error known in reset and 48 cycles after, ID register read back (compile 4 min 46 s at 13.5 GB, run 4 min 26 s at 5.5 GB); `smoke` has not finished: its Verilator build in 37 blocks built every block and reached 13.9 GB in the run of the top model beside a waiting run of 9.1 GB, and had not ended after more than an hour (`doc/gate_level.rst`), so the unit by unit `smoke` above is the release figure. `make synth` took 17 min 51 s at a peak of 5.5 GB | the netlist passes one top-level test and leaves reset from X with every control output known | `make gls-reset`, `make gls`, `make synth` |
