@@ -365,7 +365,10 @@ run of ``make mutants MUTANT_JOBS=2`` on the tree with the fix then ended
 with 30 killed, 3 equivalent, 0 survived and 1 waived, with 3 rows removed,
 in 760 s of wall time, beside two layout runs. The compiler cache was warm,
 so the base build of the top-level harness took 57 s, and the tau rows took
-5 to 14 s each.
+5 to 14 s each. The ``make mutants`` of the last ``.ci/run``, on two cores
+with a cold compiler cache beside two layouts, gave the same results in
+1,412 s. Its base build took 505 s, and ``m09``, ``m33`` and ``m16`` took
+684 s, 389 s and 335 s.
 
 Every mutant that survived its first test was resolved as follows.
 

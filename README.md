@@ -122,7 +122,7 @@ of the layouts and the limits of the checks.
 | line and branch coverage, after exclusions | 99.9% of lines (859/860), 100.0% of branches (1,022/1,022); every unit at 90% or above, `eul_tau` at 100% of its 30 lines and 30 branches (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
 | cover points of the test plan | 36 of 36 hit, including a pair condition true, an isolated and a non-isolated tau, a tau at the phi seam, a full tau list with ties and a tau condition true | all hit | `make coverage` |
 | formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
-| mutants (deliberate test bugs on copies of the RTL) | of 34 active rows, 4 of them drawn from `eul_tau`: 30 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 760 s with a warm compiler cache, every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
+| mutants (deliberate test bugs on copies of the RTL) | of 34 active rows, 4 of them drawn from `eul_tau`: 30 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 1,412 s on two cores in the last CI run (760 s with a warm compiler cache), every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
 | CI run | 142 passed, 0 failed in 40 min 33 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) beside two layouts and a gate-level build, 1,412 s of it `make mutants` | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 133,862, of which the taus add 9,337 to release 1.0's 124,525 | under 150,000 | `make synth` |
 | taus against their share | `eul_tau` 4,963 flip-flops and 4,648 µm², the tau sorter 3,696 and 4,794 µm², together 8,659 and 9,441 µm²; the tau list adds 632 flip-flops, 549 µm² of cells and one 82 µm² register-file tile (the wider condition row) to `eul_gdl`, and the tau registers 46 flip-flops to `eul_csr` | taus 10,000 flip-flops (finder 6,000, sorter 4,000) and 14,000 µm²; decision, readout and registers 2,000 and 3,000 µm² for all later features | `make synth` |
