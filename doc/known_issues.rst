@@ -37,8 +37,8 @@ Targets not yet met or not yet measured
   routed at 20 of its 32 inputs and 6 of its 12 list entries.
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
   are every unit and sorter shape, whole or at the reduced sizes that the
-  README names: ``eul_tcs``, ``eul_daq``, ``eul_trk``, ``eul_csr``, the
-  muon-shaped ``eul_srt``, the reduced ``eul_jet``, ``eul_muo``, ``eul_egc``,
+  README names: ``eul_tcs``, ``eul_daq``, ``eul_trk``, ``eul_csr``,
+  ``eul_tau``, the muon-shaped and tau-shaped ``eul_srt``, the reduced ``eul_jet``, ``eul_muo``, ``eul_egc``,
   ``eul_lnk``, ``eul_sum`` and ``eul_cal``, the reduced jet and e/gamma
   sorters, and of ``eul_gdl`` one algorithm unit, one condition engine, both
   tables at full width, the reduced pair unit and the reduced unit whole.

@@ -240,13 +240,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_csr``
-     - full
-     - 44,532
-     - 5,048.0
+     - full, with the tau registers
+     - 45,547
+     - 5,134.5
      - 0
-     - +220.0
-     - +6.7
-     - +72.5
+     - +351.4
+     - +7.2
+     - +83.9
      - 0
      - 0
    * - ``eul_gdl``
@@ -323,11 +323,11 @@ through the flow again at their full size on the RTL with the taus:
      - 1 h 4 min, 6.7 GB
    * - condition engine
      - ``make pnr UNIT=eul_gdl_eng PARAMS="Copies 8"``
-     - 57 min, 9.6 GB, of which 15 min before its first detailed route was
-       stopped and 41 min for the rest
+     - 15 min up to its first detailed route, which was ended by hand, and
+       41 min from its global-route database, 9.6 GB
    * - ``eul_csr``
      - ``make pnr UNIT=eul_csr``
-     - CSR_TIME
+     - 2 h 55 min, of which its detailed route was held for 65 min, 10.5 GB
 
 All five are routed clean at both corners (Routed results). ``eul_tau`` is
 46,660 instances, past the 40,000 cells at which a unit may be run reduced,
