@@ -327,7 +327,7 @@ through the flow again at their full size on the RTL with the taus:
      - 57 min, 13.1 GB
    * - tau sorter
      - ``make pnr UNIT=eul_srt RUN=eul_srt_tau PARAMS="NumIn 16 NumOut 8 NumInRows 10 ItemW 25 KeyW 14 OutCycle 23"``
-     - 35 min to its first detailed route, which the kernel stopped, and 3 h 49 min from its global-route database, 2 h 32 min of it held, 14.6 GB; its first detailed route was stopped by the kernel (below)
+     - 35 min to its first detailed route, which the kernel stopped, and 3 h 49 min from its global-route database, 2 h 32 min of it held, 14.6 GB
    * - ``eul_daq``
      - ``make pnr UNIT=eul_daq``
      - 1 h 4 min, 6.7 GB
