@@ -142,16 +142,30 @@ std::vector<EgObject> brute_egamma(const Towers& t, const BankCfg& cfg) {
   return out;
 }
 
+namespace {
+
+// super-tower grid of the brute-force searches, 0 outside rows 0 to 9, columns modulo 32
+class BruteGrid {
+ public:
+  explicit BruteGrid(const Towers& t) {
+    for (int i = 0; i < 10; ++i)
+      for (int j = 0; j < 32; ++j) {
+        int sum = 0;
+        for (int dr = 0; dr < 2; ++dr)
+          for (int dc = 0; dc < 2; ++dc) sum += t.e[2 * i + dr][2 * j + dc] + t.h[2 * i + dr][2 * j + dc];
+        st_[i][j] = sum;
+      }
+  }
+  int operator()(int i, int j) const { return (i < 0 || i > 9) ? 0 : st_[i][((j % 32) + 32) % 32]; }
+
+ private:
+  int st_[10][32];
+};
+
+}  // namespace
+
 std::vector<JetObject> brute_jets(const Towers& t, const BankCfg& cfg) {
-  int st[10][32];
-  for (int i = 0; i < 10; ++i)
-    for (int j = 0; j < 32; ++j) {
-      int sum = 0;
-      for (int dr = 0; dr < 2; ++dr)
-        for (int dc = 0; dc < 2; ++dc) sum += t.e[2 * i + dr][2 * j + dc] + t.h[2 * i + dr][2 * j + dc];
-      st[i][j] = sum;
-    }
-  auto st_at = [&](int i, int j) { return (i < 0 || i > 9) ? 0 : st[i][((j % 32) + 32) % 32]; };
+  BruteGrid st_at(t);
   auto central = [&](int i, int j) {
     return st_at(i - 1, j) + st_at(i - 1, j + 1) + st_at(i, j) + st_at(i, j + 1);
   };
@@ -187,20 +201,12 @@ std::vector<JetObject> brute_jets(const Towers& t, const BankCfg& cfg) {
 }
 
 std::vector<TauObject> brute_taus(const Towers& t, const BankCfg& cfg) {
-  int st[10][32];
-  for (int i = 0; i < 10; ++i)
-    for (int j = 0; j < 32; ++j) {
-      int sum = 0;
-      for (int dr = 0; dr < 2; ++dr)
-        for (int dc = 0; dc < 2; ++dc) sum += t.e[2 * i + dr][2 * j + dc] + t.h[2 * i + dr][2 * j + dc];
-      st[i][j] = sum;
-    }
-  auto st_at = [&](int i, int j) { return (i < 0 || i > 9) ? 0 : st[i][((j % 32) + 32) % 32]; };
+  BruteGrid st_at(t);
 
   std::vector<TauObject> out;
   for (int i = 0; i < 10; ++i)
     for (int j = 0; j < 32; ++j) {
-      int s = st[i][j];
+      int s = st_at(i, j);
       if (s <= static_cast<int>(cfg.tau.seed_thr)) continue;
       // neighbours off the grid read 0 and are still compared
       if (!(s > st_at(i - 1, j - 1) && s > st_at(i - 1, j) && s > st_at(i - 1, j + 1) && s > st_at(i, j - 1)))
