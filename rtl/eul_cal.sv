@@ -25,8 +25,8 @@ module eul_cal
 );
 
   localparam int unsigned NumStages = TCalRow - TLnkRow;
-  localparam int unsigned CodeW = 8;
-  localparam int unsigned LinW = 10;
+  localparam int unsigned CodeW = EtCodeW;
+  localparam int unsigned LinW = LinEtW;
   localparam int unsigned GainW = 8;
   localparam int unsigned ProdW = LinW + GainW;
   localparam int unsigned GainShift = 6;
@@ -56,20 +56,6 @@ module eul_cal
     logic [GainW-1:0] had;
     logic [GainW-1:0] em;
   } gain_t;
-
-  function automatic logic [LinW-1:0] decode(logic [CodeW-1:0] code);
-    logic [1:0] seg;
-    logic [5:0] mant;
-    logic [LinW-1:0] lin;
-    seg  = code[7:6];
-    mant = code[5:0];
-    if (seg == 2'd0) begin
-      lin = LinW'(mant);
-    end else begin
-      lin = (LinW'({1'b1, mant}) << seg) - LinW'(64);
-    end
-    return lin;
-  endfunction
 
   function automatic logic [TowerEtW-1:0] gain_et(logic [LinW-1:0] lin, logic [GainW-1:0] gain);
     // verilator lint_off UNUSEDSIGNAL
@@ -205,8 +191,8 @@ module eul_cal
     for (int p = 0; p < 2; p++) begin
       logic [OccW-1:0] occ;
       for (int c = 0; c < NumCols; c++) begin
-        lin4_q[p][c][0] <= decode(code3_q[p][c].em);
-        lin4_q[p][c][1] <= decode(code3_q[p][c].had);
+        lin4_q[p][c][0] <= code_to_et(code3_q[p][c].em);
+        lin4_q[p][c][1] <= code_to_et(code3_q[p][c].had);
       end
       occ = OccW'(half3_q[p][0]) + OccW'(half3_q[p][1]);
       occ4_q[p] <= occ;

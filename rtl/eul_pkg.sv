@@ -51,7 +51,12 @@ package eul_pkg;
   localparam int unsigned EgEtW = 12;
   localparam int unsigned JetEtW = 16;
   localparam int unsigned TauEtW = StEtW + 1;
-  localparam int unsigned TrkPtW = 12;
+  localparam int unsigned EtCodeW = 8;
+  localparam int unsigned LinEtW = 10;
+  localparam int unsigned TrkPtW = LinEtW;
+  localparam int unsigned TrkQualW = 2;
+  localparam int unsigned ZBinW = 5;
+  localparam int unsigned NumZBins = 32;
   localparam int unsigned MuPtW = 9;
   localparam int unsigned EtaQW = 7;
   localparam int unsigned PhiQW = 8;
@@ -184,8 +189,15 @@ package eul_pkg;
 
   typedef struct packed {
     eg_cat_e  cat;
+    logic     trk_iso;
     eg_cand_t cand;
   } eg_obj_t;
+
+  // primary vertex of a crossing, bin is z0 + 16 (0 when none is found)
+  typedef struct packed {
+    logic found;
+    logic [ZBinW-1:0] bin;
+  } vtx_t;
 
   typedef struct packed {
     logic valid;
@@ -218,11 +230,12 @@ package eul_pkg;
   // lane payload formats
   typedef struct packed {
     logic valid;
-    logic [2:0] quality;
+    logic [TrkQualW-1:0] quality;
     logic charge;
     logic [PhiQW-1:0] phi;
     logic [EtaQW-1:0] eta;
-    logic [TrkPtW-1:0] pt;
+    logic [ZBinW-1:0] z0;  // two's complement, -16 to 15
+    logic [EtCodeW-1:0] pt_code;
   } track_t;
 
   typedef struct packed {
@@ -264,6 +277,7 @@ package eul_pkg;
   typedef struct packed {
     logic valid;
     tag_t tag;
+    vtx_t vtx;
     eg_obj_t [NumEgSorted-1:0] eg;
   } eg_cat_list_t;
 
@@ -305,6 +319,7 @@ package eul_pkg;
     jet_t [NumJetSorted-1:0] jet;
     muon_t [NumMuSorted-1:0] mu;
     tau_t [NumTauSorted-1:0] tau;
+    vtx_t vtx;
     sums_t sums;
   } tvec_t;
 
@@ -356,9 +371,18 @@ package eul_pkg;
   typedef struct packed {
     logic [EtaQW-1:0] deta;
     logic [PhiQW-1:0] dphi;
-    logic [2:0] qmin;
+    logic [TrkQualW-1:0] qmin;
     logic [7:0] ratio_lo;
     logic [7:0] ratio_hi;
+    logic [TrkPtW-1:0] vtx_pt_max;
+    logic [TrkQualW-1:0] vtx_qmin;
+    logic [ZBinW-1:0] vtx_dz;
+    logic assoc_match;
+    logic assoc_iso;
+    logic [EtaQW-1:0] iso_deta;
+    logic [PhiQW-1:0] iso_dphi;
+    logic [TrkQualW-1:0] iso_qmin;
+    logic [7:0] iso_frac;
   } trk_cfg_t;
 
   typedef struct packed {
@@ -448,5 +472,21 @@ package eul_pkg;
       16'd6393,
       16'd0
   };
+
+  // compressed-to-linear decode of an 8-bit code (calorimeter towers, track pT):
+  // 0-63 x, 64-127 2x-64, 128-191 4x-320, 192-255 8x-1088
+  function automatic logic [LinEtW-1:0] code_to_et(logic [EtCodeW-1:0] code);
+    logic [1:0] seg;
+    logic [5:0] mant;
+    logic [LinEtW-1:0] lin;
+    seg  = code[7:6];
+    mant = code[5:0];
+    if (seg == 2'd0) begin
+      lin = LinEtW'(mant);
+    end else begin
+      lin = (LinEtW'({1'b1, mant}) << seg) - LinEtW'(64);
+    end
+    return lin;
+  endfunction
 
 endpackage
