@@ -20,8 +20,8 @@ unsigned encode(unsigned et) {
 
 uint32_t track_word(const Track& t) {
   if (!t.valid) return 0;
-  return (1u << 31) | ((t.quality & 7u) << 28) | ((t.charge & 1u) << 27) | ((t.phi & 0xFFu) << 19) |
-         ((t.eta & 0x7Fu) << 12) | (t.pt & 0xFFFu);
+  return (1u << 31) | ((t.quality & 3u) << 29) | ((t.charge & 1u) << 28) | ((t.phi & 0xFFu) << 20) |
+         ((t.eta & 0x7Fu) << 13) | ((unsigned(t.z0) & 0x1Fu) << 8) | (t.pt_code & 0xFFu);
 }
 
 uint32_t muon_low(const Muon& m) {

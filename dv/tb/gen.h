@@ -17,9 +17,19 @@ constexpr int kMuons = 16;
 constexpr int kStRows = 10;
 constexpr int kStColumns = 32;
 
+unsigned decode(unsigned code);
+// smallest code that decodes to at least et, 255 above the range
+unsigned encode(unsigned et);
+
+// z0 is the signed bin centre in cm (-16 to 15); pT travels as an 8-bit code
 struct Track {
   bool valid = false;
-  unsigned quality = 0, charge = 0, phi = 0, eta = 0, pt = 0;
+  unsigned quality = 0, charge = 0, phi = 0, eta = 0;
+  int z0 = 0;
+  unsigned pt_code = 0;
+
+  unsigned pt() const { return decode(pt_code); }
+  unsigned bin() const { return unsigned(z0 + 16) & 31u; }
 };
 
 struct Muon {
@@ -49,10 +59,6 @@ struct Event {
   Payload payload(int lane) const;
   bool empty() const;
 };
-
-unsigned decode(unsigned code);
-// smallest code that decodes to at least et, 255 above the range
-unsigned encode(unsigned et);
 
 using SuperTowers = std::array<std::array<unsigned, kStColumns>, kStRows>;
 
