@@ -5,7 +5,7 @@ The architecture was reviewed against the requirements before design work
 started, again before the units were built, a third time when pair
 conditions and rate counters were added (rows P1 to P4), and a fourth time
 for the later features, before the taus were built (rows L1 and L3 concern
-the taus). Each row gives a failing case
+the taus, row L4 the track vertex). Each row gives a failing case
 that was worked through the plan, its severity, the change made or the reason
 for none, and the test or run that covers it. Test names are those of the
 regression list in ``dv/tests/cases/regression.txt`` and run under
@@ -202,3 +202,17 @@ it fails, in the known-issues list.
        windows at their edges, a tau code in list B of a count condition,
        pair conditions naming the taus in list A and in list B),
        ``test-gdl``
+   * - L4
+     - Each row of the track store is eight whole tracks, and the write and
+       read ports are busy with a row in every cycle. The vertex of crossing
+       ``n`` is known near cycle 30, after its rows are written, and is
+       needed when those rows are replayed from cycle 55, so there is no
+       free port cycle to store it beside its tracks.
+     - medium
+     - The vertex bin and its found flag of each crossing are kept in a
+       register ring of one entry per store slot, written at the slot of the
+       crossing's rows and read with the replay, with an assertion that the
+       entry read belongs to the crossing replayed (``VtxTagMatch``).
+     - ``trk_vertex`` (back-to-back crossings with vertices far apart in z,
+       and a crossing without a vertex between two with one, association
+       checked against the model on every crossing), ``trk_vertex_iso``

@@ -276,16 +276,23 @@ and 80 per crossing:
      - Field
    * - ``[31]``
      - valid
-   * - ``[30:28]``
+   * - ``[30:29]``
      - quality
-   * - ``[27]``
+   * - ``[28]``
      - charge
-   * - ``[26:19]``
+   * - ``[27:20]``
      - phi at the calorimeter face, quarter columns (0 to 255)
-   * - ``[18:12]``
+   * - ``[19:13]``
      - eta at the calorimeter face, quarter rings (0 to 79)
-   * - ``[11:0]``
-     - pT, in tower ET units
+   * - ``[12:8]``
+     - z0, two's complement, 1 cm bins from -16 to 15
+   * - ``[7:0]``
+     - pT code
+
+The track's pT is its code decoded by the rule of the calorimeter codes
+(Calorimeter, Decode and gain), in tower ET units from 0 to 952. Its z bin is
+``b = z0 + 16``, from 0 to 31. The track with index ``10(l - 64) + k`` is
+word ``k`` of lane ``l``.
 
 Muon lane ``m`` (lanes 72 to 75) carries four candidates, candidate ``j`` in
 words ``2j`` (low) and ``2j+1`` (high). Words 8 and 9 are ignored. The
@@ -672,16 +679,39 @@ muons lower candidate index.
 Unused list entries are invalid. This equals a stable sort by descending key
 of the valid objects in input order.
 
+Tracks
+------
+
+Primary vertex
+~~~~~~~~~~~~~~
+
+Each crossing's vertex is found from its own 80 tracks with the settings of
+its own bank. The valid tracks whose quality is at least ``vtx_qmin`` fill a
+histogram of 32 z bins, each adding ``min(pT, vtx_pt_max)`` to ``H[b]``. The
+window sums are ``W[m] = H[m-1] + H[m] + H[m+1]`` for ``m`` from 0 to 31,
+with ``H[-1]`` and ``H[32]`` reading 0. The vertex bin ``v`` is the lowest
+``m`` with the largest ``W[m]``, and the vertex is found when that largest
+sum is above 0. A crossing without a vertex has ``v = 0``.
+
+Note that a single filled bin ``b`` above 0 gives ``v = b - 1``, and that
+bin 31 is never the vertex, because ``W[30]`` is never below ``W[31]``.
+
+A track is associated when its crossing has a vertex and ``|b - v|`` is at
+most ``vtx_dz``.
+
 Track matching
---------------
+~~~~~~~~~~~~~~
 
 Each valid entry of the sorted e/gamma list, with ring ``r``, column ``c``
 and ET ``E``, is matched against the 80 tracks of its crossing. The cluster
-centre is ``eta_c = 4r + 2`` and ``phi_c = 4c + 2`` in quarter units. A track
-is in the window when it is valid, its quality is at least ``qmin``,
-``|eta - eta_c| <= deta`` and
-``min((phi - phi_c) mod 256, (phi_c - phi) mod 256) <= dphi``. The best
-track has the largest pT among those in the window.
+centre is ``eta_c = 4r + 2`` and ``phi_c = 4c + 2`` in quarter units, and
+the phi distance of a track is
+``dphi(t) = min((phi - phi_c) mod 256, (phi_c - phi) mod 256)``. A track is
+in the matching window when it is valid, its quality is at least ``qmin``,
+``|eta - eta_c| <= deta``, ``dphi(t) <= dphi``, and it is associated or
+``assoc_match`` is 0. The best track has the largest pT among those in the
+window. Where several share that pT, one in the isolation set below is
+taken when there is one.
 
 * No track in the window: no-track (category 0, a photon).
 * ``16 * pT >= ratio_lo * E`` and ``16 * pT <= ratio_hi * E``: good
@@ -689,6 +719,17 @@ track has the largest pT among those in the window.
 * Otherwise: mismatch (category 2).
 
 Invalid list entries have category 0.
+
+Track isolation
+~~~~~~~~~~~~~~~
+
+The isolation set of an entry holds the valid tracks whose quality is at
+least ``iso_qmin``, with ``|eta - eta_c| <= iso_deta`` and
+``dphi(t) <= iso_dphi``, that are associated or taken with ``assoc_iso`` at
+0. Its total is ``T = min(sum of pT, 32767)``. When the best matched track
+is in the set, ``S = T - pT`` of that track, and otherwise ``S = T``. The
+entry is track-isolated when ``64 * S <= iso_frac * E``. An invalid list
+entry is not track-isolated.
 
 Decision
 --------
@@ -718,9 +759,9 @@ which are also the cuts of the first leg of a pair condition.
    * - ``[34:28]``
      - list A: eta maximum
    * - ``[42:35]``
-     - list A: selection; e/gamma: bit ``cat`` must be set; muons: bits
-       ``[3:0]`` minimum quality, bit 4 isolation required; taus: bit 0
-       isolation required; jets: unused
+     - list A: selection; e/gamma: bit ``cat`` must be set, bit 3 track
+       isolation required; muons: bits ``[3:0]`` minimum quality, bit 4
+       isolation required; taus: bit 0 isolation required; jets: unused
    * - ``[46:43]``
      - count: minimum count
    * - ``[7:3]``
@@ -916,6 +957,9 @@ stays high with stable data until the beat is transferred.
      - ``[31]``, ``[30]``
      - bank, first-in-orbit
    * - 3
+     - ``[29]``, ``[28:24]``
+     - vertex found, vertex bin
+   * - 3
      - ``[11:0]``
      - lane errors of lanes 64 to 75
    * - 4
@@ -954,7 +998,7 @@ Unused bits are 0. Object words:
      - Layout
    * - e/gamma
      - ``[31]`` valid, ``[30:29]`` category, ``[28:24]`` ring, ``[23:18]``
-       column, ``[11:0]`` ET
+       column, ``[17]`` track-isolated, ``[11:0]`` ET
    * - jet
      - ``[31]`` valid, ``[28:25]`` eta, ``[24:20]`` phi, ``[15:0]`` ET
    * - muon
@@ -1142,11 +1186,21 @@ offsets are the same in both windows.
    * - 0x140
      - ``TRK_WINDOW``
      - 0x0404
-     - ``[6:0]`` deta, ``[15:8]`` dphi, ``[18:16]`` qmin
+     - ``[6:0]`` deta, ``[15:8]`` dphi, ``[17:16]`` qmin
    * - 0x144
      - ``TRK_RATIO``
      - 0x2008
      - ``[7:0]`` ratio_lo, ``[15:8]`` ratio_hi, in 1/16
+   * - 0x148
+     - ``TRK_VTX``
+     - 0x020003FF
+     - ``[9:0]`` vtx_pt_max, ``[17:16]`` vtx_qmin, ``[28:24]`` vtx_dz,
+       ``[30]`` assoc_match, ``[31]`` assoc_iso
+   * - 0x14C
+     - ``TRK_ISO``
+     - 0x10000808
+     - ``[6:0]`` iso_deta, ``[15:8]`` iso_dphi, ``[17:16]`` iso_qmin,
+       ``[31:24]`` iso_frac, in 1/64
    * - 0x160 + 4t
      - ``MUO_PT_THR[t]``, t 0..3
      - 0x1FF
