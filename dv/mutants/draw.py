@@ -362,6 +362,17 @@ def candidates():
     return pool
 
 
+def changed_lines(rev, path):
+    """line numbers of path added or changed since rev"""
+    diff = subprocess.run(["git", "-C", ROOT, "diff", "-U0", rev, "--", path], check=True,
+                          stdout=subprocess.PIPE, text=True).stdout
+    numbers = set()
+    for m in re.finditer(r"^@@ -\S+ \+(\d+)(?:,(\d+))? @@", diff, re.M):
+        start, length = int(m.group(1)), int(m.group(2) or "1")
+        numbers.update(range(start, start + length))
+    return numbers
+
+
 def shuffled(pool, seed):
     """pool in the order of shuf, fed a fixed random source made from the seed"""
     with tempfile.NamedTemporaryFile() as source, tempfile.NamedTemporaryFile("w") as listing:
@@ -395,6 +406,7 @@ def main():
     ap.add_argument("--seed", type=int, default=1)
     ap.add_argument("--add", type=int, default=0, help="append this many rows to the table")
     ap.add_argument("--unit", choices=UNITS, help="draw the added rows from this unit only")
+    ap.add_argument("--since", help="draw only from lines added or changed since this commit")
     args = ap.parse_args()
 
     header, rows = [], []
@@ -413,6 +425,9 @@ def main():
 
     # a line whose text is in the table already is never drawn again
     pool = [item for item in candidates() if not args.unit or unit_of(item[0]) == args.unit]
+    if args.since:
+        fresh = {path: changed_lines(args.since, path) for path in set(item[0] for item in pool)}
+        pool = [item for item in pool if item[1] in fresh[item[0]]]
     units = [args.unit] if args.unit else UNITS
     taken = set((r["file"], r["old"]) for r in rows)
     order = [item for item in shuffled(pool, args.seed) if (item[0], source_line(*item[:2])) not in taken]
@@ -451,8 +466,9 @@ def main():
         "# A row leaves the table only if it does not build or its line is gone (note says which),",
         "# and a later draw only adds rows.",
     ]
-    header.append("# draw: seed %d, %d rows, m%02d to m%02d, from commit %s%s" % (
-        args.seed, count, first, first + count - 1, commit, ", unit " + args.unit if args.unit else ""))
+    header.append("# draw: seed %d, %d rows, m%02d to m%02d, from commit %s%s%s" % (
+        args.seed, count, first, first + count - 1, commit, ", unit " + args.unit if args.unit else "",
+        ", lines changed since " + args.since if args.since else ""))
     with open(TABLE, "w") as f:
         f.write("".join(line + "\n" for line in header + ["\t".join(COLUMNS)]))
         f.write("".join("\t".join(row.get(c, "") for c in COLUMNS) + "\n" for row in rows + drawn))
