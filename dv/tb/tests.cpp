@@ -1128,6 +1128,10 @@ void test_trig_en_rise(Env& env);
 void test_trk_window_edges(Env& env);
 void test_csr_lane_words(Env& env);
 void test_rule_swap(Env& env);
+void test_trk_vertex(Env& env);
+void test_trk_assoc(Env& env);
+void test_trk_iso(Env& env);
+void test_trk_swap(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1166,6 +1170,10 @@ const std::vector<TestCase>& tests() {
       {"tau_corners", test_tau_corners},
       {"tau_menus", test_tau_menus},
       {"tau_swap", test_tau_swap},
+      {"trk_vertex", test_trk_vertex},
+      {"trk_assoc", test_trk_assoc},
+      {"trk_iso", test_trk_iso},
+      {"trk_swap", test_trk_swap},
   };
   return list;
 }
