@@ -308,13 +308,16 @@ class TrkBench {
       track_lanes_[n] = lanes;
       if (!ev || !x.tag.trig_en) return;
       if (lanes != 0xFFu) ++lanes_off_;
-      if (plans.count(n)) live_.insert(n);
+      if (plans.count(n)) live_[n] = x.tag.start;
     };
     env_.on_record = [this](const RecordBeats& r, uint64_t n) { check(r, n); };
   }
 
-  int recorded(int kind) const { return recorded_[kind]; }
-  int entries() const { return entries_; }
+  // crossings decided from here on meet the busy pin that Env::finish raises, and have no record
+  void finish() {
+    closing_ = env_.now();
+    env_.finish();
+  }
 
   // fails unless every tagged crossing with trigger-enable was recorded and every kind seen often enough
   void summary(int min_per_kind) {
@@ -324,10 +327,14 @@ class TrkBench {
     }
     std::printf("%d e/gamma entries checked, %d track-isolated, %d by category 0/1/2: %d/%d/%d\n", entries_,
                 isolated_, entries_, cats_[0], cats_[1], cats_[2]);
-    for (uint64_t n : live_)
+    size_t due = 0;
+    for (auto [n, start] : live_) {
+      if (start + kLatency - 1 >= closing_) continue;
+      ++due;
       if (!seen_.count(n)) env_.error(n, "tagged crossing with trigger-enable and no record", 1, 0);
+    }
     env_.expect(lanes_off_ == 0, 0, "crossings with a track lane taking no part", 0, lanes_off_);
-    env_.expect(live_.size() >= 20, 0, "tagged crossings with trigger-enable", 20, live_.size());
+    env_.expect(due >= 20, 0, "tagged crossings with trigger-enable", 20, due);
   }
 
  private:
@@ -403,7 +410,9 @@ class TrkBench {
   std::vector<std::string> names_;
   std::vector<int> recorded_;
   std::map<uint64_t, unsigned> track_lanes_;
-  std::set<uint64_t> live_, seen_;
+  std::map<uint64_t, uint64_t> live_;   // tagged crossings with trigger-enable, by start edge
+  std::set<uint64_t> seen_;
+  uint64_t closing_ = ~0ull;
   int lanes_off_ = 0, entries_ = 0, isolated_ = 0;
   int cats_[4] = {};
 };
@@ -577,7 +586,7 @@ void test_trk_vertex(Env& env) {
     bench.menu();
   });
   env.run_crossings(480);
-  env.finish();
+  bench.finish();
   std::printf("vtx_pt_max %u, vtx_qmin %u\n", cfg.vtx_pt_max, cfg.vtx_qmin);
   bench.summary(8);
 }
@@ -732,7 +741,7 @@ void test_trk_assoc(Env& env) {
     }
     env.run_crossings(120);
   }
-  env.finish();
+  bench.finish();
   std::printf("vtx_dz %u, windows %u/%u and %u/%u, iso_frac %u\n", cfg.vtx_dz, cfg.deta, cfg.dphi, cfg.iso_deta,
               cfg.iso_dphi, cfg.iso_frac);
   bench.summary(20);
@@ -985,7 +994,7 @@ void test_trk_iso(Env& env) {
     for (int a = 1; a <= 8; ++a) env.write_algo(a, {a, a, a, a}, 127, kFirstOnly, 256);
   });
   env.run_crossings(480);
-  env.finish();
+  bench.finish();
   std::printf("windows %u/%u and %u/%u, qmin %u, iso_qmin %u, iso_frac %u\n", cfg.deta, cfg.dphi, cfg.iso_deta,
               cfg.iso_dphi, cfg.qmin, cfg.iso_qmin, cfg.iso_frac);
   bench.summary(12);
@@ -1091,7 +1100,7 @@ void test_trk_swap(Env& env) {
     env.expect(!r.err && r.rdata == want, 0, "track register " + std::to_string(off) + " written with ones", want,
                r.rdata);
   }
-  env.finish();
+  bench.finish();
 
   std::printf("vtx_dz %u\n", cfg.vtx_dz);
   bench.summary(4);

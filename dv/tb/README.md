@@ -93,6 +93,7 @@ no wait state.
 | `tests.cpp` | the named tests and the test table |
 | `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window and tau registers, the rise of trigger-enable |
 | `tests_tau.cpp` | tau showers, corner cases and tau conditions against the generator's truth |
+| `tests_trk.cpp` | vertex, association and track isolation against the harness's own calculation from the generated tracks |
 | `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
@@ -191,6 +192,10 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `tau_corners` | equal super-towers across the seam and across a row boundary, taus in rows 0 and 9, two taus one super-tower apart, 9 to 16 equal taus, a tau and a photon from one shower, the seed threshold and the isolation cut at equality, each in every fourth crossing and accepted |
 | `tau_menus` | tau count conditions with and without isolation, at eta windows 0, 9, one row and 1 to 8 and at their threshold; a count with list B coding tau, pairs naming taus, a sum condition with bit 52 and list code 5, each beside a twin without the new bits |
 | `tau_swap` | `TAU_SEED_THR` and `TAU_ISO_FRAC` changed at markers of random phase, with a shower between the two thresholds and a tau isolated at one fraction only in the crossing before the marker's and in the marker's; every writable bit, and a threshold above 4096 |
+| `trk_vertex` | a vertex at bin 0, tracks in bin 31 only, two equal largest windows and a second one larger by one, a track above `vtx_pt_max` that loses only through the clamp, tracks at `vtx_qmin` against larger ones one below it, no counted track; bins 2 and 28 in alternate crossings back to back, and a crossing with no vertex between two with one |
+| `trk_assoc` | a pile-up track beside the associated one in the matching window and in the isolation window only, tracks at `vtx_dz` and `vtx_dz + 1`, and crossings with no vertex, under each of the four settings of `assoc_match` and `assoc_iso`, changed through swaps |
+| `trk_iso` | the best track inside and outside the isolation set, equal pT in and out of it, 80 tracks in one window summing above 65536 or above 32767, `qmin` and `iso_qmin` at their cuts, `64 * S` equal to `iso_frac * E` and one above it; count and pair conditions with selection bit 3 beside twins without it |
+| `trk_swap` | `assoc_match` and `assoc_iso` switched on and off at markers of random phase, with a cluster whose category and isolation follow them in the crossing before the marker's and in the marker's; every writable bit of `TRK_WINDOW`, `TRK_VTX` and `TRK_ISO` |
 
 `lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
 clears the prescalers and counters while a resync holds the algorithms idle
@@ -231,3 +236,20 @@ it takes its taus from the exhaustive search alone, and evaluates its tau
 count conditions from them. The tests fail when a calorimeter lane takes no part in a crossing they
 check, or when a case, a record or a condition value they need was not seen
 often enough.
+
+The track tests compute the vertex, and the category and track isolation of
+every e/gamma entry of a record, from the generated tracks of its crossing
+with the settings of its bank, and compare them with beat 3 and the e/gamma
+words. They take ring, column and ET from the entry, and tracks of a track
+lane that takes no part are dropped. A muon is placed in every crossing to be
+recorded and is the only object of the accepting condition, so these
+crossings are accepted and none is vetoed. The crossings between them carry
+random tracks and are compared with the model only. Clusters are built from
+two EM towers with exact codes, so their ET is known when the tracks are
+placed, and each case also checks the vertex, category and isolation that its
+construction implies. `trk_iso` evaluates its conditions from the same
+calculation and compares them with the algorithm bits before prescale in
+beat 1. A test fails when a crossing with the muon and trigger-enable high
+has no record, unless its decision falls after `Env::finish` raises the busy
+pin, when a track lane takes no part, or when a case was recorded fewer times
+than its minimum.
