@@ -806,7 +806,9 @@ void test_trk_iso(Env& env) {
     bench.tag(ev);
     Plan p;
     p.kind = static_cast<int>((n / 3) % kinds);
-    auto at = positions(g, p.kind == menus ? static_cast<int>(g.uniform(1, 4)) : 2);
+    // every other random crossing has no e/gamma at all, so that the conditions without bit 3 are false there
+    int clusters = p.kind != menus ? 2 : (n / 3 / kinds) % 2 ? static_cast<int>(g.uniform(1, 4)) : 0;
+    auto at = positions(g, clusters);
     auto cluster = [&](int i, unsigned et, const std::string& what) {
       Placed c;
       c.ring = at[i].first;
