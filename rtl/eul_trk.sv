@@ -24,14 +24,24 @@ module eul_trk
   localparam int unsigned StoreDepth = 64;
   localparam int unsigned StoreAddrW = $clog2(StoreDepth);
   localparam int unsigned StoreW = NumTrkLanes * PayloadW;
-  localparam int unsigned KeyW = TrkPtW + 1;
+  localparam int unsigned KeyW = TrkPtW + 2;
   localparam int unsigned ProdW = 8 + EgEtW;
   localparam int unsigned HoldDelay = 6;
+  localparam int unsigned IsoSumDelay = 11;
   localparam int unsigned Latency = TEgCat - TEgSorted;
+
+  localparam int unsigned ZSumW = TrkPtW + $clog2(NumTracks);
+  localparam int unsigned RowSumW = TrkPtW + $clog2(NumTrkLanes);
+  localparam int unsigned IsoSumW = 15;
+  localparam int unsigned IsoW = ProdW + 2;
 
   typedef logic [KeyW-1:0] key_t;
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [StoreAddrW-1:0] store_addr_t;
+  typedef logic [ZBinW-1:0] zbin_t;
+  typedef logic [ZSumW-1:0] zsum_t;
+  typedef logic [IsoSumW-1:0] iso_sum_t;
+  typedef logic [IsoW-1:0] iso_margin_t;
 
   // per-cluster window bounds, phi wraps when the window crosses 0
   typedef struct packed {
@@ -50,12 +60,54 @@ module eul_trk
     $error("track pipeline is built for 16 cycles");
   end
 
+  if (NumZBins != 32) begin : g_zbin_check
+    $error("vertex search is built for 32 z bins");
+  end
+
+  // the isolation sum of row 9 is complete IsoSumDelay cycles after the list
+  if (IsoSumDelay != FrameWords + 1 || IsoSumDelay <= HoldDelay + 1 ||
+      IsoSumDelay >= Latency - 1) begin : g_iso_check
+    $error("isolation sum out of step with the replay");
+  end
+
   function automatic store_addr_t slot_base(slot_t slot);
     return store_addr_t'(slot) * store_addr_t'(FrameWords);
   endfunction
 
   function automatic key_t key_max(key_t a, key_t b);
     return (b > a) ? b : a;
+  endfunction
+
+  function automatic zbin_t z_bin(logic [ZBinW-1:0] z0);
+    return z0 + zbin_t'(NumZBins / 2);
+  endfunction
+
+  function automatic window_t make_window(logic [4:0] ring, logic [5:0] col, logic [EtaQW-1:0] deta,
+                                          logic [PhiQW-1:0] dphi);
+    window_t win;
+    logic [EtaQW-1:0] eta_c;
+    logic [PhiQW:0] phi_lo;
+    logic [PhiQW:0] phi_hi;
+    eta_c = {ring, 2'd2};
+    phi_lo = {1'b0, col, 2'd2} - {1'b0, dphi};
+    phi_hi = {1'b0, col, 2'd2} + {1'b0, dphi};
+    win.eta_lo = $signed({2'b00, eta_c}) - $signed({2'b00, deta});
+    win.eta_hi = $signed({2'b00, eta_c}) + $signed({2'b00, deta});
+    win.phi_lo = phi_lo[PhiQW-1:0];
+    win.phi_hi = phi_hi[PhiQW-1:0];
+    win.phi_wrap = phi_lo[PhiQW] | phi_hi[PhiQW];
+    return win;
+  endfunction
+
+  function automatic logic in_window(logic [EtaQW-1:0] eta, logic [PhiQW-1:0] phi, window_t win,
+                                     logic phi_all);
+    logic eta_ok;
+    logic phi_in_lo;
+    logic phi_in_hi;
+    eta_ok = ($signed({2'b00, eta}) >= win.eta_lo) && ($signed({2'b00, eta}) <= win.eta_hi);
+    phi_in_lo = phi >= win.phi_lo;
+    phi_in_hi = phi <= win.phi_hi;
+    return eta_ok & (phi_all | (win.phi_wrap ? (phi_in_lo | phi_in_hi) : (phi_in_lo & phi_in_hi)));
   endfunction
 
   // track store
@@ -70,6 +122,7 @@ module eul_trk
   // verilator lint_off UNUSEDSIGNAL
   // the charge plays no part in matching
   track_t [NumTrkLanes-1:0] rd_trk;
+  track_t [NumTrkLanes-1:0] row_trk;
   // verilator lint_on UNUSEDSIGNAL
 
   assign store_we = lnk_row_i.hdr.valid;
@@ -91,6 +144,161 @@ module eul_trk
 
   assign rslot = (wslot_q >= slot_t'(XingLag)) ? wslot_q - slot_t'(XingLag)
                                                : wslot_q + slot_t'(StoreSlots - XingLag);
+
+  // vertex histogram inputs, one row of the arriving crossing
+  logic zrow_valid_q;
+  logic zrow_first_q;
+  logic zrow_last_q;
+  slot_t zrow_slot_q;
+  zbin_t [NumTrkLanes-1:0] zrow_bin_q;
+  logic [NumTrkLanes-1:0][TrkPtW-1:0] zrow_weight_q;
+  logic [TrkPtW-1:0] row_pt_max;
+  logic [TrkQualW-1:0] row_qmin;
+
+  assign row_trk = lnk_row_i.trk;
+  assign row_pt_max = cfg_i[lnk_row_i.hdr.tag.bank].vtx_pt_max;
+  assign row_qmin = cfg_i[lnk_row_i.hdr.tag.bank].vtx_qmin;
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zrow_valid_q <= 1'b0;
+      zrow_first_q <= 1'b0;
+      zrow_last_q  <= 1'b0;
+    end else begin
+      zrow_valid_q <= lnk_row_i.hdr.valid;
+      zrow_first_q <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(0);
+      zrow_last_q  <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(FrameWords - 1);
+    end
+  end
+
+  // an idle row weighs nothing, so the window sums need no enable
+  always_ff @(posedge clk_i) begin
+    zrow_slot_q <= wslot_q;
+    for (int i = 0; i < NumTrkLanes; i++) begin
+      logic [TrkPtW-1:0] pt;
+      pt = code_to_et(row_trk[i].pt_code);
+      zrow_bin_q[i] <= z_bin(row_trk[i].z0);
+      if (lnk_row_i.hdr.valid && row_trk[i].valid && row_trk[i].quality >= row_qmin) begin
+        zrow_weight_q[i] <= (pt > row_pt_max) ? row_pt_max : pt;
+      end else begin
+        zrow_weight_q[i] <= '0;
+      end
+    end
+  end
+
+  // window sums over bins m-1, m and m+1
+  zsum_t [NumZBins-1:0] zwin_q;
+  zsum_t [NumZBins-1:0] zrow_sum;
+  logic zwin_done_q;
+  slot_t zwin_slot_q;
+
+  always_comb begin
+    for (int m = 0; m < NumZBins; m++) begin
+      zrow_sum[m] = '0;
+      for (int i = 0; i < NumTrkLanes; i++) begin
+        if ({1'b0, zrow_bin_q[i]} + 6'd1 >= 6'(m) && {1'b0, zrow_bin_q[i]} <= 6'(m + 1)) begin
+          zrow_sum[m] += zsum_t'(zrow_weight_q[i]);
+        end
+      end
+    end
+  end
+
+  always_ff @(posedge clk_i) begin
+    for (int m = 0; m < NumZBins; m++) begin
+      zwin_q[m] <= (zrow_first_q ? '0 : zwin_q[m]) + zrow_sum[m];
+    end
+    zwin_slot_q <= zrow_slot_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      zwin_done_q <= 1'b0;
+    end else begin
+      zwin_done_q <= zrow_valid_q && zrow_last_q;
+    end
+  end
+
+  // largest window sum, the lower bin wins a tie
+  zsum_t [7:0] peak1_q;
+  logic [7:0][1:0] peak1_idx_q;
+  zsum_t [1:0] peak2_q;
+  logic [1:0][3:0] peak2_idx_q;
+  logic peak1_valid_q;
+  logic peak2_valid_q;
+  slot_t peak1_slot_q;
+  slot_t peak2_slot_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int g = 0; g < 8; g++) begin
+      zsum_t lo_val;
+      zsum_t hi_val;
+      logic  lo_idx;
+      logic  hi_idx;
+      lo_idx = zwin_q[4*g+1] > zwin_q[4*g];
+      lo_val = lo_idx ? zwin_q[4*g+1] : zwin_q[4*g];
+      hi_idx = zwin_q[4*g+3] > zwin_q[4*g+2];
+      hi_val = hi_idx ? zwin_q[4*g+3] : zwin_q[4*g+2];
+      if (hi_val > lo_val) begin
+        peak1_q[g] <= hi_val;
+        peak1_idx_q[g] <= {1'b1, hi_idx};
+      end else begin
+        peak1_q[g] <= lo_val;
+        peak1_idx_q[g] <= {1'b0, lo_idx};
+      end
+    end
+    for (int h = 0; h < 2; h++) begin
+      zsum_t lo_val;
+      zsum_t hi_val;
+      logic [2:0] lo_idx;
+      logic [2:0] hi_idx;
+      lo_idx = (peak1_q[4*h+1] > peak1_q[4*h]) ? {1'b1, peak1_idx_q[4*h+1]}
+                                                 : {1'b0, peak1_idx_q[4*h]};
+      lo_val = lo_idx[2] ? peak1_q[4*h+1] : peak1_q[4*h];
+      hi_idx = (peak1_q[4*h+3] > peak1_q[4*h+2]) ? {1'b1, peak1_idx_q[4*h+3]}
+                                                   : {1'b0, peak1_idx_q[4*h+2]};
+      hi_val = hi_idx[2] ? peak1_q[4*h+3] : peak1_q[4*h+2];
+      if (hi_val > lo_val) begin
+        peak2_q[h] <= hi_val;
+        peak2_idx_q[h] <= {1'b1, hi_idx};
+      end else begin
+        peak2_q[h] <= lo_val;
+        peak2_idx_q[h] <= {1'b0, lo_idx};
+      end
+    end
+    peak1_slot_q <= zwin_slot_q;
+    peak2_slot_q <= peak1_slot_q;
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      peak1_valid_q <= 1'b0;
+      peak2_valid_q <= 1'b0;
+    end else begin
+      peak1_valid_q <= zwin_done_q;
+      peak2_valid_q <= peak1_valid_q;
+    end
+  end
+
+  // vertex ring, one entry per store slot
+  vtx_t [StoreSlots-1:0] vtx_ring_q;
+  vtx_t vtx_wdata;
+  logic vtx_we;
+
+  always_comb begin
+    logic upper;
+    upper = peak2_q[1] > peak2_q[0];
+    vtx_wdata.found = upper | (peak2_q[0] != '0);
+    vtx_wdata.bin = vtx_wdata.found ? (upper ? {1'b1, peak2_idx_q[1]} : {1'b0, peak2_idx_q[0]})
+                                    : '0;
+  end
+
+  assign vtx_we = peak2_valid_q;
+
+  always_ff @(posedge clk_i) begin
+    if (vtx_we) begin
+      vtx_ring_q[peak2_slot_q] <= vtx_wdata;
+    end
+  end
 
   // replay, row 0 is read in the cycle the list arrives
   logic rd_run_q;
@@ -131,36 +339,42 @@ module eul_trk
 
   assign rd_trk = store_rdata;
 
-  // window bounds of the crossing being replayed
+  // settings of the crossing being replayed
   window_t [NumEgSorted-1:0] win_q;
+  window_t [NumEgSorted-1:0] iso_win_q;
   logic phi_all_q;
-  logic [2:0] qmin_q;
+  logic iso_phi_all_q;
+  logic [TrkQualW-1:0] qmin_q;
+  logic [TrkQualW-1:0] iso_qmin_q;
+  zbin_t vtx_dz_q;
+  logic assoc_match_q;
+  logic assoc_iso_q;
+  vtx_t vtx_q;
+  // verilator lint_off UNUSEDSIGNAL
+  // the vertex fields are taken from the row bank
   trk_cfg_t cfg_sel;
-  window_t [NumEgSorted-1:0] win_d;
+  // verilator lint_on UNUSEDSIGNAL
 
   assign cfg_sel = cfg_i[eg_list_i.tag.bank];
 
-  always_comb begin
-    for (int j = 0; j < NumEgSorted; j++) begin
-      logic [EtaQW-1:0] eta_c;
-      logic [  PhiQW:0] phi_lo;
-      logic [  PhiQW:0] phi_hi;
-      eta_c = {eg_list_i.eg[j].eta, 2'd2};
-      phi_lo = {1'b0, eg_list_i.eg[j].phi, 2'd2} - {1'b0, cfg_sel.dphi};
-      phi_hi = {1'b0, eg_list_i.eg[j].phi, 2'd2} + {1'b0, cfg_sel.dphi};
-      win_d[j].eta_lo = $signed({2'b00, eta_c}) - $signed({2'b00, cfg_sel.deta});
-      win_d[j].eta_hi = $signed({2'b00, eta_c}) + $signed({2'b00, cfg_sel.deta});
-      win_d[j].phi_lo = phi_lo[PhiQW-1:0];
-      win_d[j].phi_hi = phi_hi[PhiQW-1:0];
-      win_d[j].phi_wrap = phi_lo[PhiQW] | phi_hi[PhiQW];
-    end
-  end
-
   always_ff @(posedge clk_i) begin
     if (eg_list_i.valid) begin
-      win_q <= win_d;
+      for (int j = 0; j < NumEgSorted; j++) begin
+        win_q[j] <= make_window(
+            eg_list_i.eg[j].eta, eg_list_i.eg[j].phi, cfg_sel.deta, cfg_sel.dphi
+        );
+        iso_win_q[j] <= make_window(
+            eg_list_i.eg[j].eta, eg_list_i.eg[j].phi, cfg_sel.iso_deta, cfg_sel.iso_dphi
+        );
+      end
       phi_all_q <= cfg_sel.dphi[PhiQW-1];
+      iso_phi_all_q <= cfg_sel.iso_dphi[PhiQW-1];
       qmin_q <= cfg_sel.qmin;
+      iso_qmin_q <= cfg_sel.iso_qmin;
+      vtx_dz_q <= cfg_sel.vtx_dz;
+      assoc_match_q <= cfg_sel.assoc_match;
+      assoc_iso_q <= cfg_sel.assoc_iso;
+      vtx_q <= vtx_ring_q[rslot];
     end
   end
 
@@ -189,32 +403,39 @@ module eul_trk
     end
   end
 
-  // window flags
-  logic w_vld_q;
-  logic w_first_q;
-  logic [NumTrkLanes-1:0][NumEgSorted-1:0] w_flag_q;
-  logic [NumTrkLanes-1:0][TrkPtW-1:0] w_pt_q;
+  // association and window flags
+  logic [NumTrkLanes-1:0] assoc;
+  logic [NumTrkLanes-1:0][NumEgSorted-1:0] match_win;
+  logic [NumTrkLanes-1:0][NumEgSorted-1:0] iso_win;
   logic [NumTrkLanes-1:0][NumEgSorted-1:0] w_flag_d;
+  logic [NumTrkLanes-1:0][NumEgSorted-1:0] w_iso_d;
 
   always_comb begin
     for (int i = 0; i < NumTrkLanes; i++) begin
-      logic trk_ok;
-      trk_ok = rd_trk[i].valid & (rd_trk[i].quality >= qmin_q);
+      zbin_t bin;
+      zbin_t distance;
+      logic  match_ok;
+      logic  iso_ok;
+      bin = z_bin(rd_trk[i].z0);
+      distance = (bin >= vtx_q.bin) ? bin - vtx_q.bin : vtx_q.bin - bin;
+      assoc[i] = vtx_q.found & (distance <= vtx_dz_q);
+      match_ok = rd_trk[i].valid & (rd_trk[i].quality >= qmin_q);
+      iso_ok = rd_trk[i].valid & (rd_trk[i].quality >= iso_qmin_q);
       for (int j = 0; j < NumEgSorted; j++) begin
-        logic eta_ok;
-        logic phi_in_lo;
-        logic phi_in_hi;
-        logic phi_ok;
-        eta_ok = ($signed({2'b00, rd_trk[i].eta}) >= win_q[j].eta_lo) &&
-            ($signed({2'b00, rd_trk[i].eta}) <= win_q[j].eta_hi);
-        phi_in_lo = rd_trk[i].phi >= win_q[j].phi_lo;
-        phi_in_hi = rd_trk[i].phi <= win_q[j].phi_hi;
-        phi_ok = phi_all_q |
-                 (win_q[j].phi_wrap ? (phi_in_lo | phi_in_hi) : (phi_in_lo & phi_in_hi));
-        w_flag_d[i][j] = trk_ok & eta_ok & phi_ok;
+        match_win[i][j] = match_ok & in_window(rd_trk[i].eta, rd_trk[i].phi, win_q[j], phi_all_q);
+        iso_win[i][j] = iso_ok &
+            in_window(rd_trk[i].eta, rd_trk[i].phi, iso_win_q[j], iso_phi_all_q);
+        w_flag_d[i][j] = match_win[i][j] & (assoc[i] | !assoc_match_q);
+        w_iso_d[i][j] = iso_win[i][j] & (assoc[i] | !assoc_iso_q);
       end
     end
   end
+
+  logic w_vld_q;
+  logic w_first_q;
+  logic [NumTrkLanes-1:0][NumEgSorted-1:0] w_flag_q;
+  logic [NumTrkLanes-1:0][NumEgSorted-1:0] w_iso_q;
+  logic [NumTrkLanes-1:0][TrkPtW-1:0] w_pt_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -228,17 +449,28 @@ module eul_trk
 
   always_ff @(posedge clk_i) begin
     for (int i = 0; i < NumTrkLanes; i++) begin
-      w_pt_q[i] <= rd_trk[i].pt;
+      w_pt_q[i] <= code_to_et(rd_trk[i].pt_code);
     end
     w_flag_q <= w_flag_d;
+    w_iso_q  <= w_iso_d;
   end
 
-  // maximum tree over the eight tracks of a row, one level per stage
+  // maximum tree over the eight tracks of a row, one level per stage; the
+  // isolation flag below pT makes a track of the isolation set win a pT tie
   logic [2:0] m_vld_q;
   logic [2:0] m_first_q;
   key_t [NumEgSorted-1:0][3:0] m1_q;
   key_t [NumEgSorted-1:0][1:0] m2_q;
   key_t [NumEgSorted-1:0] m3_q;
+  key_t [NumEgSorted-1:0][NumTrkLanes-1:0] w_key;
+
+  always_comb begin
+    for (int j = 0; j < NumEgSorted; j++) begin
+      for (int i = 0; i < NumTrkLanes; i++) begin
+        w_key[j][i] = {w_flag_q[i][j], w_pt_q[i], w_iso_q[i][j]};
+      end
+    end
+  end
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -253,7 +485,7 @@ module eul_trk
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < NumEgSorted; j++) begin
       for (int p = 0; p < 4; p++) begin
-        m1_q[j][p] <= key_max({w_flag_q[2*p][j], w_pt_q[2*p]}, {w_flag_q[2*p+1][j], w_pt_q[2*p+1]});
+        m1_q[j][p] <= key_max(w_key[j][2*p], w_key[j][2*p+1]);
       end
       for (int p = 0; p < 2; p++) begin
         m2_q[j][p] <= key_max(m1_q[j][2*p], m1_q[j][2*p+1]);
@@ -273,21 +505,46 @@ module eul_trk
     end
   end
 
+  // isolation sums, taken by the margin below in the cycle they are complete
+  iso_sum_t [NumEgSorted-1:0] iso_sum_q;
+
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NumEgSorted; j++) begin
+      logic [RowSumW-1:0] row_sum;
+      iso_sum_t base;
+      logic [IsoSumW:0] sum;
+      row_sum = '0;
+      for (int i = 0; i < NumTrkLanes; i++) begin
+        if (w_iso_q[i][j]) begin
+          row_sum += RowSumW'(w_pt_q[i]);
+        end
+      end
+      base = w_first_q ? '0 : iso_sum_q[j];
+      sum  = (IsoSumW + 1)'(base) + (IsoSumW + 1)'(row_sum);
+      iso_sum_q[j] <= sum[IsoSumW] ? '1 : sum[IsoSumW-1:0];
+    end
+  end
+
   // The sorter holds its list until the next one, ten cycles later, so the
   // clusters are taken from its output in the cycle before the ratio products.
   eg_cand_t [NumEgSorted-1:0] hold_q;
   tag_t hold_tag_q;
+  vtx_t hold_vtx_q;
   logic [7:0] ratio_lo_q;
   logic [7:0] ratio_hi_q;
+  logic [7:0] iso_frac_q;
   logic [7:0] hold_ratio_lo_q;
   logic [7:0] hold_ratio_hi_q;
+  logic [7:0] hold_iso_frac_q;
   logic [NumEgSorted-1:0][ProdW-1:0] prod_lo_q;
   logic [NumEgSorted-1:0][ProdW-1:0] prod_hi_q;
+  iso_margin_t [NumEgSorted-1:0] iso_margin_q;
 
   always_ff @(posedge clk_i) begin
     if (eg_list_i.valid) begin
       ratio_lo_q <= cfg_sel.ratio_lo;
       ratio_hi_q <= cfg_sel.ratio_hi;
+      iso_frac_q <= cfg_sel.iso_frac;
     end
   end
 
@@ -295,8 +552,10 @@ module eul_trk
     if (vld_q[HoldDelay-1]) begin
       hold_q <= eg_list_i.eg;
       hold_tag_q <= eg_list_i.tag;
+      hold_vtx_q <= vtx_q;
       hold_ratio_lo_q <= ratio_lo_q;
       hold_ratio_hi_q <= ratio_hi_q;
+      hold_iso_frac_q <= iso_frac_q;
     end
   end
 
@@ -310,15 +569,35 @@ module eul_trk
     end
   end
 
-  // category
+  // The isolation sum lasts one cycle, so it is folded into the isolation
+  // product then. The margin iso_frac*E - 64T only needs 64p added at the end.
+  always_ff @(posedge clk_i) begin
+    for (int j = 0; j < NumEgSorted; j++) begin
+      if (vld_q[HoldDelay]) begin
+        iso_margin_q[j] <= IsoW'(hold_iso_frac_q) * IsoW'(hold_q[j].et);
+      end else if (vld_q[IsoSumDelay]) begin
+        iso_margin_q[j] <= iso_margin_q[j] - IsoW'({iso_sum_q[j], 6'd0});
+      end
+    end
+  end
+
+  // category and isolation
   eg_obj_t [NumEgSorted-1:0] cat_d;
 
   always_comb begin
     for (int j = 0; j < NumEgSorted; j++) begin
+      logic [TrkPtW-1:0] pt;
       logic [ProdW-1:0] pt16;
-      pt16 = ProdW'({best_q[j][TrkPtW-1:0], 4'd0});
+      iso_margin_t margin;
+      pt = best_q[j][KeyW-2:1];
+      pt16 = ProdW'({pt, 4'd0});
+      margin = iso_margin_q[j];
+      if (best_q[j][KeyW-1] && best_q[j][0]) begin
+        margin += IsoW'({pt, 6'd0});
+      end
       cat_d[j].cand = hold_q[j];
-      if (!hold_q[j].valid || !best_q[j][TrkPtW]) begin
+      cat_d[j].trk_iso = hold_q[j].valid & !margin[IsoW-1];
+      if (!hold_q[j].valid || !best_q[j][KeyW-1]) begin
         cat_d[j].cat = EgCatNoTrack;
       end else if (pt16 >= prod_lo_q[j] && pt16 <= prod_hi_q[j]) begin
         cat_d[j].cat = EgCatGood;
@@ -330,6 +609,7 @@ module eul_trk
 
   logic cat_valid_q;
   tag_t cat_tag_q;
+  vtx_t cat_vtx_q;
   eg_obj_t [NumEgSorted-1:0] cat_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
@@ -343,11 +623,12 @@ module eul_trk
   always_ff @(posedge clk_i) begin
     if (vld_q[Latency-2]) begin
       cat_tag_q <= hold_tag_q;
+      cat_vtx_q <= hold_vtx_q;
       cat_q <= cat_d;
     end
   end
 
-  assign eg_cat_o = '{valid: cat_valid_q, tag: cat_tag_q, eg: cat_q};
+  assign eg_cat_o = '{valid: cat_valid_q, tag: cat_tag_q, vtx: cat_vtx_q, eg: cat_q};
 
   `EUL_SINCE_RESET(settled_q, 32)
 
@@ -367,5 +648,43 @@ module eul_trk
   end
   `EUL_ASSERT(ReplayRows, vld_q[0] |-> row_vld_q && row_q == row_t'(0))
   `EUL_ASSERT(ListHeld, |vld_q[HoldDelay-1:0] |-> $stable(eg_list_i.eg) && $stable(eg_list_i.tag))
+  `EUL_ASSERT(IsoSumStart, vld_q[1] |-> w_vld_q && w_first_q)
+  `EUL_ASSERT(VtxNoneAtZero, vtx_we && !vtx_wdata.found |-> vtx_wdata.bin == '0)
+
+`ifndef SYNTHESIS
+  // tag of the rows behind each ring entry, and whether it has been written since it was read
+  tag_t zrow_tag_q;
+  tag_t zwin_tag_q;
+  tag_t peak1_tag_q;
+  tag_t peak2_tag_q;
+  tag_t [StoreSlots-1:0] vtx_tag_q;
+  logic [StoreSlots-1:0] vtx_fresh_q;
+
+  always_ff @(posedge clk_i) begin
+    zrow_tag_q  <= lnk_row_i.hdr.tag;
+    zwin_tag_q  <= zrow_tag_q;
+    peak1_tag_q <= zwin_tag_q;
+    peak2_tag_q <= peak1_tag_q;
+    if (vtx_we) begin
+      vtx_tag_q[peak2_slot_q] <= peak2_tag_q;
+    end
+  end
+
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      vtx_fresh_q <= '0;
+    end else begin
+      if (eg_list_i.valid) begin
+        vtx_fresh_q[rslot] <= 1'b0;
+      end
+      if (vtx_we) begin
+        vtx_fresh_q[peak2_slot_q] <= 1'b1;
+      end
+    end
+  end
+
+  `EUL_ASSERT(VtxWrittenBeforeRead, eg_list_i.valid |-> vtx_fresh_q[rslot])
+  `EUL_ASSERT(VtxTagMatch, eg_list_i.valid |-> vtx_tag_q[rslot] == eg_list_i.tag)
+`endif
 
 endmodule
