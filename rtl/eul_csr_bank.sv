@@ -67,11 +67,22 @@ module eul_csr_bank
       sum_cfg_o.mht2_thr[t] = words_o[WordSumMht2Thr+t];
     end
 
-    trk_cfg_o.deta     = words_o[WordTrkWindow][EtaQW-1:0];
-    trk_cfg_o.dphi     = words_o[WordTrkWindow][8+:PhiQW];
-    trk_cfg_o.qmin     = words_o[WordTrkWindow][18:16];
-    trk_cfg_o.ratio_lo = words_o[WordTrkRatio][7:0];
-    trk_cfg_o.ratio_hi = words_o[WordTrkRatio][15:8];
+    trk_cfg_o.deta        = words_o[WordTrkWindow][EtaQW-1:0];
+    trk_cfg_o.dphi        = words_o[WordTrkWindow][8+:PhiQW];
+    trk_cfg_o.qmin        = words_o[WordTrkWindow][16+:TrkQualW];
+    trk_cfg_o.ratio_lo    = words_o[WordTrkRatio][7:0];
+    trk_cfg_o.ratio_hi    = words_o[WordTrkRatio][15:8];
+
+    trk_cfg_o.vtx_pt_max  = words_o[WordTrkVtx][TrkPtW-1:0];
+    trk_cfg_o.vtx_qmin    = words_o[WordTrkVtx][16+:TrkQualW];
+    trk_cfg_o.vtx_dz      = words_o[WordTrkVtx][24+:ZBinW];
+    trk_cfg_o.assoc_match = words_o[WordTrkVtx][30];
+    trk_cfg_o.assoc_iso   = words_o[WordTrkVtx][31];
+
+    trk_cfg_o.iso_deta    = words_o[WordTrkIso][EtaQW-1:0];
+    trk_cfg_o.iso_dphi    = words_o[WordTrkIso][8+:PhiQW];
+    trk_cfg_o.iso_qmin    = words_o[WordTrkIso][16+:TrkQualW];
+    trk_cfg_o.iso_frac    = words_o[WordTrkIso][31:24];
 
     for (int t = 0; t < NumMuoPtThr; t++) begin
       muo_cfg_o.pt_thr[t] = words_o[WordMuoPtThr+t][MuPtW-1:0];

@@ -75,6 +75,7 @@ module eul_daq
     logic [SlotW-1:0] slot;
     xnum_t xnum;
     logic [31:0] sum_bits;
+    vtx_t vtx;
     logic [ErrHiW-1:0] err_hi;
   } pend_entry_t;
 
@@ -87,6 +88,7 @@ module eul_daq
     logic [31:0] sum_bits;
     logic bank;
     logic first;
+    vtx_t vtx;
     logic [ErrHiW-1:0] err_hi;
     logic [SlotW-1:0] slot;
   } header_t;
@@ -96,7 +98,7 @@ module eul_daq
   function automatic logic [31:0] eg_word(eg_obj_t eg);
     eg_word = '0;
     if (eg.cand.valid) begin
-      eg_word = {1'b1, eg.cat, eg.cand.eta, eg.cand.phi, 6'b0, eg.cand.et};
+      eg_word = {1'b1, eg.cat, eg.cand.eta, eg.cand.phi, eg.trk_iso, 5'b0, eg.cand.et};
     end
   endfunction
 
@@ -247,6 +249,7 @@ module eul_daq
     pend_new.slot = free_slot;
     pend_new.xnum = tvec_i.tag.xnum;
     pend_new.sum_bits = tvec_i.sums.bits;
+    pend_new.vtx = tvec_i.vtx;
     pend_new.err_hi = (err_cnt_q != '0) ? err_head.err[NumLanes-1:NumCalLanes] : '0;
   end
 
@@ -290,6 +293,7 @@ module eul_daq
       hdr_q.sum_bits <= pend_head.sum_bits;
       hdr_q.bank <= decision_i.tag.bank;
       hdr_q.first <= decision_i.tag.first;
+      hdr_q.vtx <= pend_head.vtx;
       hdr_q.err_hi <= pend_head.err_hi;
       hdr_q.slot <= pend_head.slot;
     end
@@ -333,6 +337,8 @@ module eul_daq
     head_word[3][63:32] = hdr_q.sum_bits;
     head_word[3][31] = hdr_q.bank;
     head_word[3][30] = hdr_q.first;
+    head_word[3][29] = hdr_q.vtx.found;
+    head_word[3][28:24] = hdr_q.vtx.bin;
     head_word[3][ErrHiW-1:0] = hdr_q.err_hi;
   end
 
@@ -662,8 +668,9 @@ module eul_daq
   `EUL_ASSERT(LaneErrQueueRoom, err_push && !err_pop |-> err_cnt_q < (ErrPtrW + 1)'(ErrDepth))
   `EUL_ASSERT(VectorHeldDuringBurst, burst_q && !tvec_i.valid |-> $stable
                                      ({tvec_i.tag, tvec_i.eg, tvec_i.jet, tvec_i.mu, tvec_i.tau,
-                                       tvec_i.sums}))
+                                       tvec_i.vtx, tvec_i.sums}))
   `EUL_ASSERT(VectorNotDuringBurst, tvec_i.valid |-> !burst_q)
+  `EUL_ASSERT(VertexBinZeroWhenNone, tvec_i.valid && !tvec_i.vtx.found |-> tvec_i.vtx.bin == '0)
   `EUL_ASSERT(PendingRoom, vec_take && !dec_take |-> pend_cnt_q < (PendPtrW + 1)'(PendDepth))
   `EUL_ASSERT(DecisionHasVector, decision_i.valid |-> pend_cnt_q != '0)
   `EUL_ASSERT(DecisionTagInOrder,

@@ -131,6 +131,7 @@ module eul_gdl
         tvec_q.jet  <= jet_q[JetHold-1].jet;
         tvec_q.mu   <= mu_q[MuHold-1].mu;
         tvec_q.tau  <= tau_q[TauHold-1].tau;
+        tvec_q.vtx  <= eg_i.vtx;
         tvec_q.sums <= sums_q[SumHold-1];
       end
     end

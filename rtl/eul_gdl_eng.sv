@@ -83,7 +83,7 @@ module eul_gdl_eng
           valid = eg[i].cand.valid;
           et = CondThrW'(eg[i].cand.et);
           eta = EtaQW'(eg[i].cand.eta);
-          sel_ok = cuts.sel[3'(eg[i].cat)];
+          sel_ok = cuts.sel[3'(eg[i].cat)] && (eg[i].trk_iso || !cuts.sel[3]);
         end
       end
       ObjJet: begin
