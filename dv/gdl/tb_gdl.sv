@@ -8,17 +8,19 @@ module tb_gdl;
   localparam int XingsA = 250;
   localparam int XingsB = 150;
   localparam int ClearXing = 125;
-  // conditions Dir0 to Dir0 + 31 are directed conditions, each exposed alone by
+  // conditions Dir0 to Dir0 + NumDir - 1 are directed conditions, each exposed alone by
   // algorithm DirAlgo0 + d; every third crossing is a directed scenario
   localparam int Dir0 = 64;
-  localparam int NumDir = 32;
-  localparam int DirAlgo0 = 32;
-  localparam int NumScenarios = 51;
-  // directed pairs come first, then the tau and list code conditions
+  localparam int NumDir = 37;
+  localparam int DirAlgo0 = 64 - NumDir;
+  localparam int NumScenarios = 56;
+  // directed pairs come first, then the tau, list code and track isolation conditions
   localparam int NumDirPair = 20;
   localparam int DirTauPair = 26;
   localparam int DirSumBit = 29;
   localparam int DirReserved = 30;
+  localparam int DirIsoCount = 32;
+  localparam int DirIsoPair = 34;
   localparam int SumBitIdx = 19;
   localparam longint M2Max = 64'h0000_0000_FFFF_FFFF;
   localparam real Pi = 3.14159265358979323846;
@@ -74,6 +76,7 @@ module tb_gdl;
   muon_t [NumMuSorted-1:0] mus[RunXings];
   tau_t [NumTauSorted-1:0] taus[RunXings];
   sums_t sumv[RunXings];
+  vtx_t vtxs[RunXings];
   int scen[RunXings];
 
   // prescale state of the reference, and clears applied before crossing n
@@ -91,6 +94,8 @@ module tb_gdl;
   int pair_false = 0;
   int tau_true = 0;
   int tau_false = 0;
+  int iso_true = 0;
+  int iso_false = 0;
   int directed_checked = 0;
   int scen_seen[NumScenarios];
   longint m2_cfg[5];
@@ -151,6 +156,7 @@ module tb_gdl;
       o.y = 4 * o.eta + 2;
       o.p = 4 * int'(egs[n][k].cand.phi) + 2;
       o.cat = int'(egs[n][k].cat);
+      o.iso = egs[n][k].trk_iso;
     end else if (list == 1 && k < NumJetSorted) begin
       o.valid = jets[n][k].valid;
       o.e = longint'(jets[n][k].et);
@@ -176,7 +182,7 @@ module tb_gdl;
 
   function automatic bit obj_pass(obj_t o, int list, int thr, int emin, int emax, int sel);
     if (!o.valid || o.e < thr || o.eta < emin || o.eta > emax) return 0;
-    if (list == 0) return ((sel >> o.cat) & 1) == 1;
+    if (list == 0) return ((sel >> o.cat) & 1) == 1 && (o.iso || ((sel >> 3) & 1) == 0);
     if (list == 2) return o.quality >= (sel & 15) && (o.iso || ((sel >> 4) & 1) == 0);
     if (list == 4) return o.iso || (sel & 1) == 0;
     return 1;
@@ -254,6 +260,11 @@ module tb_gdl;
       if (cond_img[tags[n].bank][i][2:0] == 3'd1 && list_a(cond_img[tags[n].bank][i]) == 4) begin
         if (c[i]) tau_true++;
         else tau_false++;
+      end
+      if (cond_img[tags[n].bank][i][2:0] == 3'd1 && list_a(cond_img[tags[n].bank][i]) == 0 &&
+          cond_img[tags[n].bank][i][38]) begin
+        if (c[i]) iso_true++;
+        else iso_false++;
       end
     end
     for (int a = 0; a < 64; a++) begin
@@ -464,12 +475,32 @@ module tb_gdl;
       30: w = count_word(5, 0, 0, 127, 0, 1);
       // the largest tau ET against an equal threshold
       31: w = count_word(4, 16383, 0, 127, 0, 1);
+      // e/gamma above 30 with track isolation required: categories 0 and 1 once, any
+      // category twice
+      32: w = count_word(0, 30, 0, 127, 'h0B, 1);
+      33: w = count_word(0, 30, 0, 127, 'h0F, 2);
+      // isolation required on the e/gamma leg, as list A, as list B, and on one leg of a
+      // same-list pair
+      34: begin
+        w = pair_word(0, 2, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        w[42:35] = 8'h0F;
+      end
+      35: begin
+        w = pair_word(2, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        w[63:56] = 8'h0F;
+      end
+      36: begin
+        w = pair_word(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
+        w[42:35] = 8'h0F;
+      end
       default: w = '0;
     endcase
     return w;
   endfunction
 
   function automatic string dir_case(int d);
+    if (d >= DirIsoPair) return "trk_iso_pair";
+    if (d >= DirIsoCount) return "trk_iso_count";
     if (d < NumDirPair) return "pair_directed";
     if (d >= DirTauPair && d < DirSumBit) return "tau_pair";
     if (d == DirSumBit) return "sum_bit_high";
@@ -705,6 +736,25 @@ module tb_gdl;
         exp_d = {20, 21, 22, 23, 24, 25};
         exp_v = {1, 0, 1, 0, 0, 0};
       end
+      // track isolation: one isolated e/gamma and one not, neither, both, an isolated one of
+      // category 2, and a lone isolated one without a muon
+      51, 52, 53, 54, 55: begin
+        put_eg(n, 0, 5, 5, 50, (s == 54) ? 2 : 1);
+        egs[n][0].trk_iso = (s != 52);
+        if (s != 55) begin
+          put_eg(n, 1, 8, 20, 60);
+          egs[n][1].trk_iso = (s == 53);
+          put_mu(n, 0, 30, 30, 50);
+        end
+        exp_d = {32, 33, 34, 35, 36};
+        case (s)
+          51: exp_v = {1, 0, 1, 1, 1};
+          52: exp_v = {0, 0, 0, 0, 0};
+          53: exp_v = {1, 1, 1, 1, 1};
+          54: exp_v = {0, 0, 1, 1, 1};
+          default: exp_v = {1, 0, 0, 0, 0};
+        endcase
+      end
       // the top of the tau ET range
       47, 48: begin
         put_tau(n, 0, 3, (s == 47) ? 16383 : 16382, 0);
@@ -858,6 +908,7 @@ module tb_gdl;
     if (n >= 0) begin
       eg.valid <= 1'b1;
       eg.tag <= tags[n];
+      eg.vtx <= vtxs[n];
       eg.eg <= egs[n];
     end
   end
@@ -875,6 +926,8 @@ module tb_gdl;
                tvec.sums.mht2 != sumv[n].mht2)
         fail("vector_content", $sformatf("crossing %0d", n));
       if (n >= 0 && tvec.tau != taus[n]) fail("vector_tau", $sformatf("crossing %0d", n));
+      if (n >= 0 && tvec.vtx != vtxs[n])
+        fail("vector_vtx", $sformatf("crossing %0d exp %h got %h", n, vtxs[n], tvec.vtx));
     end
     if (rst_n && algo.valid && xing_at(cyc, TAlgo) < NumXings) begin
       n = xing_at(cyc, TAlgo);
@@ -917,7 +970,8 @@ module tb_gdl;
           foreach (exp_d[k]) begin
             directed_checked++;
             if (cond_ref(n, Dir0 + exp_d[k]) != exp_v[k])
-              fail(exp_d[k] < NumDirPair ? "pair_reference" : "tau_reference", $sformatf(
+              fail(exp_d[k] < NumDirPair ? "pair_reference" : exp_d[k] >= DirIsoCount ?
+                   "trk_iso_reference" : "tau_reference", $sformatf(
                    "scenario %0d condition %0d exp %0d", scen[n], Dir0 + exp_d[k], exp_v[k]));
             if (tags[n].trig_en && algo.pre[DirAlgo0+exp_d[k]] != exp_v[k])
               fail(dir_case(exp_d[k]), $sformatf(
@@ -984,6 +1038,8 @@ module tb_gdl;
         end
       end
       sumv[n] = sums_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      vtxs[n].found = 1'($urandom_range(0, 3) != 0);
+      vtxs[n].bin = vtxs[n].found ? ZBinW'($urandom) : '0;
       scen[n] = (n % 3 == 2) ? (n / 3) % NumScenarios : -1;
       if (scen[n] >= 0) scenario(n, scen[n], exp_d, exp_v);
     end
@@ -1114,6 +1170,9 @@ module tb_gdl;
       fail("stimulus", $sformatf("weak pair stimulus: %0d true, %0d false", pair_true, pair_false));
     if (tau_true < 500 || tau_false < 500)
       fail("stimulus", $sformatf("weak tau stimulus: %0d true, %0d false", tau_true, tau_false));
+    if (iso_true < 200 || iso_false < 200)
+      fail("stimulus", $sformatf(
+           "weak track isolation stimulus: %0d true, %0d false", iso_true, iso_false));
     for (int s = 0; s < NumScenarios; s++)
     if (scen_seen[s] < 2)
       fail("stimulus", $sformatf("scenario %0d ran %0d times", s, scen_seen[s]));
@@ -1136,11 +1195,15 @@ module tb_gdl;
           "pair_random",
           "pair_reference",
           "vector_tau",
+          "vector_vtx",
           "tau_count",
           "tau_pair",
           "sum_bit_high",
           "list_reserved",
           "tau_reference",
+          "trk_iso_count",
+          "trk_iso_pair",
+          "trk_iso_reference",
           "stimulus"
       };
       foreach (names[k]) if (!case_fail.exists(names[k])) $display("TEST %s PASS", names[k]);
@@ -1150,6 +1213,8 @@ module tb_gdl;
     $display("gdl: pair conditions %0d true and %0d false, %0d directed expectations", pair_true,
              pair_false, directed_checked);
     $display("gdl: tau count conditions %0d true and %0d false", tau_true, tau_false);
+    $display("gdl: e/gamma count conditions with track isolation required %0d true and %0d false",
+             iso_true, iso_false);
     if (fails != 0) $fatal(1, "gdl: %0d failures", fails);
     $finish;
   end
