@@ -6,7 +6,9 @@ module eul_cover_daq (
     input logic rst_ni,
     input logic tvalid_i,
     input logic tready_i,
-    input logic tlast_i
+    input logic tlast_i,
+    input logic head_write_i,
+    input logic vtx_found_i
 );
 
   // no beat of the record at the output has been taken yet
@@ -23,12 +25,16 @@ module eul_cover_daq (
   `EUL_COVER(StallFirstBeat, tvalid_i && !tready_i && first_q)
   `EUL_COVER(StallLastBeat, tvalid_i && !tready_i && tlast_i)
 
+  `EUL_COVER(RecordVertexFound, head_write_i && vtx_found_i)
+
 endmodule
 
 bind eul_daq eul_cover_daq u_cover (
-    .clk_i   (clk_i),
-    .rst_ni  (rst_ni),
-    .tvalid_i(m_axis_tvalid_o),
-    .tready_i(m_axis_tready_i),
-    .tlast_i (m_axis_tlast_o)
+    .clk_i       (clk_i),
+    .rst_ni      (rst_ni),
+    .tvalid_i    (m_axis_tvalid_o),
+    .tready_i    (m_axis_tready_i),
+    .tlast_i     (m_axis_tlast_o),
+    .head_write_i(wr_head),
+    .vtx_found_i (hdr_q.vtx.found)
 );

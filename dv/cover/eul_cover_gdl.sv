@@ -9,7 +9,9 @@ module eul_cover_gdl
     input logic       valid_i,
     input cond_type_e kind_i,
     input logic       cond_i,
-    input logic       tau_i
+    input logic       tau_i,
+    input logic       iso_a_i,
+    input logic       iso_b_i
 );
 
   // type 0 is never true
@@ -22,6 +24,11 @@ module eul_cover_gdl
   // the list code is one stage ahead of the result
   `EUL_COVER(CondTauHolds, valid_i && (kind_i == CondCount) && $past(tau_i) && cond_i)
 
+  // e/gamma legs with track isolation required
+  `EUL_COVER(CondTrkIsoHolds, valid_i && (kind_i == CondCount) && $past(iso_a_i) && cond_i)
+  `EUL_COVER(PairTrkIsoHolds, valid_i && (kind_i == CondPair) && $past(iso_a_i || iso_b_i)
+             && cond_i)
+
 endmodule
 
 bind eul_gdl_eng eul_cover_gdl u_cover (
@@ -30,5 +37,7 @@ bind eul_gdl_eng eul_cover_gdl u_cover (
     .valid_i(pass_valid_q),
     .kind_i (kind_q),
     .cond_i (cond_d),
-    .tau_i  (obj_a_q[0] == ObjTau)
+    .tau_i  (obj_a_q[0] == ObjTau),
+    .iso_a_i(obj_a_q[0] == ObjEg && cuts_a_q.sel[3]),
+    .iso_b_i(obj_b_q[0] == ObjEg && cuts_b_q.sel[3])
 );
