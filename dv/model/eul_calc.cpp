@@ -424,31 +424,144 @@ std::array<Muon, kSortedMuons> sort_muons(const MuonSet& mu) {
   return out;
 }
 
-// track matching
+// tracks
 
-uint8_t track_category(const EgCand& e, const TrackSet& tracks, const TrkConfig& cfg) {
-  if (!e.valid) return 0;
-  int eta_c = 4 * e.eta + 2, phi_c = 4 * e.phi + 2;
-  bool found = false;
-  uint32_t best = 0;
+Track track_from_word(uint32_t w) {
+  Track t;
+  t.valid = (w >> 31) & 1;
+  t.quality = uint8_t((w >> 29) & 3);
+  t.charge = (w >> 28) & 1;
+  t.phi = uint8_t(w >> 20);
+  t.eta = uint8_t((w >> 13) & 0x7F);
+  int z = int((w >> 8) & 31);
+  t.z0 = int8_t(z >= 16 ? z - 32 : z);
+  t.code = uint8_t(w);
+  t.pt = uint16_t(decode(t.code));
+  return t;
+}
+
+int z_bin(const Track& t) { return (t.z0 + 16) & 31; }
+
+// primary vertex
+
+ZHistogram vertex_histogram(const TrackSet& tracks, const TrkConfig& cfg) {
+  ZHistogram h{};
   for (auto& t : tracks) {
-    if (!t.valid || t.quality < cfg.qmin) continue;
-    if (std::abs(int(t.eta) - eta_c) > cfg.deta) continue;
-    if (phi_dist(t.phi, phi_c) > cfg.dphi) continue;
-    if (!found || t.pt > best) best = t.pt;
-    found = true;
+    if (!t.valid || t.quality < cfg.vtx_qmin) continue;
+    h[z_bin(t)] += std::min<uint32_t>(t.pt, cfg.vtx_pt_max);
   }
-  if (!found) return 0;
-  uint32_t p16 = 16 * best;
+  return h;
+}
+
+ZHistogram vertex_windows(const ZHistogram& h) {
+  ZHistogram w{};
+  for (int m = 0; m < kZBins; ++m) {
+    w[m] = h[m];
+    if (m > 0) w[m] += h[m - 1];
+    if (m + 1 < kZBins) w[m] += h[m + 1];
+  }
+  return w;
+}
+
+Vertex vertex(const ZHistogram& h) {
+  ZHistogram w = vertex_windows(h);
+  Vertex v;
+  uint32_t top = 0;
+  for (int m = 0; m < kZBins; ++m)
+    if (w[m] > top) {
+      top = w[m];
+      v.bin = uint8_t(m);
+    }
+  v.found = top > 0;
+  return v;
+}
+
+Vertex vertex(const TrackSet& tracks, const TrkConfig& cfg) { return vertex(vertex_histogram(tracks, cfg)); }
+
+bool associated(const Track& t, const Vertex& v, const TrkConfig& cfg) {
+  return v.found && std::abs(z_bin(t) - int(v.bin)) <= cfg.vtx_dz;
+}
+
+// track matching and isolation
+
+bool in_match_window(const Track& t, const EgCand& e, const Vertex& v, const TrkConfig& cfg) {
+  if (!t.valid || t.quality < cfg.qmin) return false;
+  if (std::abs(int(t.eta) - (4 * e.eta + 2)) > cfg.deta) return false;
+  if (phi_dist(t.phi, 4 * e.phi + 2) > cfg.dphi) return false;
+  return !cfg.assoc_match || associated(t, v, cfg);
+}
+
+bool in_iso_set(const Track& t, const EgCand& e, const Vertex& v, const TrkConfig& cfg) {
+  if (!t.valid || t.quality < cfg.iso_qmin) return false;
+  if (std::abs(int(t.eta) - (4 * e.eta + 2)) > cfg.iso_deta) return false;
+  if (phi_dist(t.phi, 4 * e.phi + 2) > cfg.iso_dphi) return false;
+  return !cfg.assoc_iso || associated(t, v, cfg);
+}
+
+// equal pT goes to a track of the isolation set, then to the lowest index
+int best_track(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg) {
+  int best = -1;
+  bool best_iso = false;
+  for (int i = 0; i < kTracks; ++i) {
+    const Track& t = tracks[i];
+    if (!in_match_window(t, e, v, cfg)) continue;
+    bool iso = in_iso_set(t, e, v, cfg);
+    if (best < 0 || t.pt > tracks[best].pt || (t.pt == tracks[best].pt && iso && !best_iso)) {
+      best = i;
+      best_iso = iso;
+    }
+  }
+  return best;
+}
+
+IsoSum track_iso_sum(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg) {
+  uint32_t sum = 0;
+  for (auto& t : tracks)
+    if (in_iso_set(t, e, v, cfg)) sum += t.pt;
+  IsoSum r;
+  r.total = std::min<uint32_t>(sum, 32767);
+  int best = best_track(e, tracks, v, cfg);
+  uint32_t p = best >= 0 && in_iso_set(tracks[best], e, v, cfg) ? tracks[best].pt : 0;
+  r.rest = r.total - p;
+  return r;
+}
+
+bool track_isolated(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg) {
+  if (!e.valid) return false;
+  IsoSum s = track_iso_sum(e, tracks, v, cfg);
+  return 64ull * s.rest <= uint64_t(cfg.iso_frac) * e.et;
+}
+
+std::array<bool, kSortedEg> track_isolation(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
+                                            const Vertex& v, const TrkConfig& cfg) {
+  std::array<bool, kSortedEg> out{};
+  for (int i = 0; i < kSortedEg; ++i) out[i] = track_isolated(eg[i], tracks, v, cfg);
+  return out;
+}
+
+uint8_t track_category(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg) {
+  if (!e.valid) return 0;
+  int best = best_track(e, tracks, v, cfg);
+  if (best < 0) return 0;
+  uint32_t p16 = 16u * tracks[best].pt;
   if (p16 >= uint32_t(cfg.ratio_lo) * e.et && p16 <= uint32_t(cfg.ratio_hi) * e.et) return 1;
   return 2;
 }
 
 std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
-                                                const TrkConfig& cfg) {
+                                                const Vertex& v, const TrkConfig& cfg) {
   std::array<uint8_t, kSortedEg> out{};
-  for (int i = 0; i < kSortedEg; ++i) out[i] = track_category(eg[i], tracks, cfg);
+  for (int i = 0; i < kSortedEg; ++i) out[i] = track_category(eg[i], tracks, v, cfg);
   return out;
+}
+
+uint8_t track_category(const EgCand& e, const TrackSet& tracks, const TrkConfig& cfg) {
+  return track_category(e, tracks, vertex(tracks, cfg), cfg);
+}
+
+std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
+                                                const TrkConfig& cfg) {
+  return track_categories(eg, tracks, vertex(tracks, cfg), cfg);
 }
 
 // decision
@@ -472,7 +585,7 @@ struct ListCuts {
 bool passes(const PairObject& o, const ListCuts& c) {
   if (!o.valid || o.list != c.list) return false;
   if (o.et < c.thr || o.eta < c.eta_min || o.eta > c.eta_max) return false;
-  if (o.list == 0) return (c.sel >> o.cat) & 1;
+  if (o.list == 0) return ((c.sel >> o.cat) & 1) && (!((c.sel >> 3) & 1) || o.isolated);
   if (o.list == 2) return o.quality >= (c.sel & 15) && (!((c.sel >> 4) & 1) || o.isolated);
   if (o.list == 4) return !(c.sel & 1) || o.isolated;
   return true;
@@ -507,6 +620,7 @@ PairObject pair_object(const Lists& l, int list, int rank) {
     o.y = 4u * e.eta + 2;
     o.p = 4u * e.phi + 2;
     o.cat = l.cat[rank];
+    o.isolated = e.valid && l.trk_iso[rank];
   } else if (list == 1) {
     const Jet& j = l.jet[rank];
     o.valid = j.valid;

@@ -26,8 +26,10 @@ bool bank_info(uint32_t off, RegInfo& info) {
   else if (in(0x084, 4)) info = {0xFFFFFFFF, 0};
   else if (off == 0x0A0) info = {0xFFFF, 16};
   else if (in(0x0C0, 32)) info = {0xFFFFFFFF, 0xFFFFFFFF};
-  else if (off == 0x140) info = {0x0007FF7F, 0x0404};
+  else if (off == 0x140) info = {0x0003FF7F, 0x0404};
   else if (off == 0x144) info = {0xFFFF, 0x2008};
+  else if (off == 0x148) info = {0xDF0303FF, 0x020003FF};
+  else if (off == 0x14C) info = {0xFF03FF7F, 0x10000808};
   else if (in(0x160, 4)) info = {0x1FF, 0x1FF};
   else if (off == 0x170) info = {0xFF7F, 0x0202};
   else if (off == 0x174) info = {0xFFFF, 64};
@@ -192,12 +194,21 @@ calc::SumConfig Bank::sum() const {
 
 calc::TrkConfig Bank::trk() const {
   calc::TrkConfig c;
-  uint32_t w = get(0x140), r = get(0x144);
+  uint32_t w = get(0x140), r = get(0x144), v = get(0x148), i = get(0x14C);
   c.deta = uint8_t(w & 0x7F);
   c.dphi = uint8_t(w >> 8);
-  c.qmin = uint8_t((w >> 16) & 7);
+  c.qmin = uint8_t((w >> 16) & 3);
   c.ratio_lo = uint8_t(r);
   c.ratio_hi = uint8_t(r >> 8);
+  c.vtx_pt_max = uint16_t(v & 0x3FF);
+  c.vtx_qmin = uint8_t((v >> 16) & 3);
+  c.vtx_dz = uint8_t((v >> 24) & 31);
+  c.assoc_match = (v >> 30) & 1;
+  c.assoc_iso = (v >> 31) & 1;
+  c.iso_deta = uint8_t(i & 0x7F);
+  c.iso_dphi = uint8_t(i >> 8);
+  c.iso_qmin = uint8_t((i >> 16) & 3);
+  c.iso_frac = uint8_t(i >> 24);
   return c;
 }
 
@@ -717,16 +728,7 @@ void Model::evaluate(CrossingResult& x) {
       x.had_code[2 * k + 1][c] = uint8_t(w >> 24);
     }
   for (int l = 0; l < 8; ++l)
-    for (int k = 0; k < kRows; ++k) {
-      uint32_t w = x.payload[kTrackLane0 + l][k];
-      calc::Track& t = x.tracks[10 * l + k];
-      t.valid = (w >> 31) & 1;
-      t.quality = uint8_t((w >> 28) & 7);
-      t.charge = (w >> 27) & 1;
-      t.phi = uint8_t(w >> 19);
-      t.eta = uint8_t((w >> 12) & 0x7F);
-      t.pt = uint16_t(w & 0xFFF);
-    }
+    for (int k = 0; k < kRows; ++k) x.tracks[10 * l + k] = calc::track_from_word(x.payload[kTrackLane0 + l][k]);
   for (int m = 0; m < 4; ++m)
     for (int j = 0; j < 4; ++j) {
       uint32_t lo = x.payload[kMuonLane0 + m][2 * j], hi = x.payload[kMuonLane0 + m][2 * j + 1];
@@ -748,7 +750,10 @@ void Model::evaluate(CrossingResult& x) {
   x.muons = calc::muons(x.muons_in, x.st, b.muo());
 
   x.lists.eg = calc::sort_egc(x.egc);
-  x.lists.cat = calc::track_categories(x.lists.eg, x.tracks, b.trk());
+  calc::TrkConfig trk = b.trk();
+  x.lists.vtx = calc::vertex(x.tracks, trk);
+  x.lists.cat = calc::track_categories(x.lists.eg, x.tracks, x.lists.vtx, trk);
+  x.lists.trk_iso = calc::track_isolation(x.lists.eg, x.tracks, x.lists.vtx, trk);
   x.lists.jet = calc::sort_jets(x.jets);
   x.lists.mu = calc::sort_muons(x.muons);
   x.lists.tau = calc::sort_taus(x.taus);
@@ -825,13 +830,13 @@ void Model::decide(CrossingResult& x, const Pins& p) {
     for (int l = 64; l < kNumLanes; ++l)
       if (x.lane_err[l]) err_hi |= 1ull << (l - 64);
     rec.beat[3] = (uint64_t(x.sums.bits) << 32) | (uint64_t(x.tag.bank & 1) << 31) | (uint64_t(x.tag.first) << 30) |
-                  err_hi;
+                  (uint64_t(x.lists.vtx.found) << 29) | (uint64_t(x.lists.vtx.bin & 31) << 24) | err_hi;
     rec.beat[4] = err_lo;
     auto eg_word = [&](int i) -> uint64_t {
       const calc::EgCand& e = x.lists.eg[i];
       if (!e.valid) return 0;
       return (1u << 31) | (uint32_t(x.lists.cat[i] & 3) << 29) | (uint32_t(e.eta & 31) << 24) |
-             (uint32_t(e.phi & 63) << 18) | (e.et & 0xFFF);
+             (uint32_t(e.phi & 63) << 18) | (uint32_t(x.lists.trk_iso[i]) << 17) | (e.et & 0xFFF);
     };
     auto jet_word = [&](int i) -> uint64_t {
       const calc::Jet& j = x.lists.jet[i];

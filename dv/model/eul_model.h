@@ -24,6 +24,7 @@ constexpr int kStCols = 32;
 constexpr int kJetSlots = 16;
 constexpr int kTauSlots = 16;
 constexpr int kTracks = 80;
+constexpr int kZBins = 32;
 constexpr int kMuons = 16;
 constexpr int kSortedEg = 12;
 constexpr int kSortedJets = 12;
@@ -190,16 +191,21 @@ std::array<Jet, kSortedJets> sort_jets(const JetRows& rows);
 std::array<Muon, kSortedMuons> sort_muons(const MuonSet& mu);
 std::array<Tau, kSortedTaus> sort_taus(const TauRows& rows);
 
-// track matching
+// tracks
 struct Track {
   bool valid = false;
   uint8_t quality = 0;
   bool charge = false;
   uint8_t phi = 0;
   uint8_t eta = 0;
-  uint16_t pt = 0;
+  uint16_t pt = 0;    // decode(code)
+  int8_t z0 = 0;      // -16 to 15
+  uint8_t code = 0;
 };
 using TrackSet = std::array<Track, kTracks>;  // index 10 * (lane - 64) + word
+
+Track track_from_word(uint32_t word);
+int z_bin(const Track& t);  // z0 + 16
 
 struct TrkConfig {
   uint8_t deta = 4;
@@ -207,8 +213,48 @@ struct TrkConfig {
   uint8_t qmin = 0;
   uint8_t ratio_lo = 8;
   uint8_t ratio_hi = 32;
+  uint16_t vtx_pt_max = 1023;
+  uint8_t vtx_qmin = 0;
+  uint8_t vtx_dz = 2;
+  bool assoc_match = false;
+  bool assoc_iso = false;
+  uint8_t iso_deta = 8;
+  uint8_t iso_dphi = 8;
+  uint8_t iso_qmin = 0;
+  uint8_t iso_frac = 16;
 };
 
+// primary vertex
+struct Vertex {
+  bool found = false;
+  uint8_t bin = 0;
+};
+using ZHistogram = std::array<uint32_t, kZBins>;
+
+ZHistogram vertex_histogram(const TrackSet& tracks, const TrkConfig& cfg);  // H
+ZHistogram vertex_windows(const ZHistogram& h);                             // W
+Vertex vertex(const ZHistogram& h);
+Vertex vertex(const TrackSet& tracks, const TrkConfig& cfg);
+bool associated(const Track& t, const Vertex& v, const TrkConfig& cfg);
+
+// track matching and isolation around a sorted e/gamma entry
+bool in_match_window(const Track& t, const EgCand& e, const Vertex& v, const TrkConfig& cfg);
+bool in_iso_set(const Track& t, const EgCand& e, const Vertex& v, const TrkConfig& cfg);
+int best_track(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg);  // -1 for none
+
+struct IsoSum {
+  uint32_t total = 0;  // T
+  uint32_t rest = 0;   // S
+};
+IsoSum track_iso_sum(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg);
+bool track_isolated(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg);
+std::array<bool, kSortedEg> track_isolation(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
+                                            const Vertex& v, const TrkConfig& cfg);
+
+uint8_t track_category(const EgCand& e, const TrackSet& tracks, const Vertex& v, const TrkConfig& cfg);
+std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
+                                                const Vertex& v, const TrkConfig& cfg);
+// with the vertex of the same tracks and settings
 uint8_t track_category(const EgCand& e, const TrackSet& tracks, const TrkConfig& cfg);
 std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSortedEg>& eg, const TrackSet& tracks,
                                                 const TrkConfig& cfg);
@@ -217,6 +263,8 @@ std::array<uint8_t, kSortedEg> track_categories(const std::array<EgCand, kSorted
 struct Lists {
   std::array<EgCand, kSortedEg> eg{};
   std::array<uint8_t, kSortedEg> cat{};
+  std::array<bool, kSortedEg> trk_iso{};
+  Vertex vtx;
   std::array<Jet, kSortedJets> jet{};
   std::array<Muon, kSortedMuons> mu{};
   std::array<Tau, kSortedTaus> tau{};
@@ -246,7 +294,7 @@ struct PairObject {
   uint32_t p = 0;    // quarter columns
   uint32_t cat = 0;
   uint32_t quality = 0;
-  bool isolated = false;
+  bool isolated = false;  // track isolation for e/gamma
 };
 PairObject pair_object(const Lists& lists, int list, int rank);
 int pair_deta(const PairObject& a, const PairObject& b);

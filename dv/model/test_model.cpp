@@ -1076,7 +1076,9 @@ int main() {
     if (b.m.records.empty()) return;
     const Record& r = b.m.records.front();
     uint64_t eg = r.beat[5] & 0xFFFFFFFF;
-    c.eq(eg, (1ull << 31) | (6ull << 24) | (20ull << 18) | 60ull, "e/gamma word");
+    // no track near it, so S = 0 and the entry is track-isolated
+    c.eq(eg, (1ull << 31) | (6ull << 24) | (20ull << 18) | (1ull << 17) | 60ull, "e/gamma word");
+    c.eq(r.beat[3] >> 24 & 0x3F, 0u, "no vertex, bin 0");
     uint64_t mu = r.beat[17] & 0xFFFFFFFF;
     c.eq(mu, (1ull << 31) | (1ull << 30) | (1ull << 29) | (3ull << 25) | (33ull << 18) | (10ull << 10) | 77ull, "muon word");
     c.eq(r.beat[21] & 0xFFFFFFFF, 60u, "ET");
@@ -1478,11 +1480,11 @@ int main() {
       put(w, 3, 2, list_a & 3);
       put(w, 52, 1, list_a >> 2);
       put(w, 28, 7, 127);
-      put(w, 35, 8, 0xFF);
+      put(w, 35, 8, list_a == 0 ? 0xF7 : 0xFF);
       put(w, 47, 2, list_b & 3);
       put(w, 53, 1, list_b >> 2);
       put(w, 87, 7, 127);
-      put(w, 56, 8, 0xFF);
+      put(w, 56, 8, list_b == 0 ? 0xF7 : 0xFF);
       return w;
     };
 
@@ -1577,6 +1579,8 @@ int main() {
     l.tau[0].iso = false;
     c.expect(!calc::conditions(table, l)[3], "isolation required");
     table[4][1] &= ~(1u << 21);
+    c.expect(!calc::conditions(table, l)[4], "selection bit 3 needs track isolation");
+    l.trk_iso[0] = l.trk_iso[1] = true;
     c.expect(calc::conditions(table, l)[4], "bit 53 clear names e/gamma");
   });
 
