@@ -64,6 +64,15 @@ int count_valid(const calc::TauRows& rows) {
   return n;
 }
 
+uint32_t track_word(int quality, int phi, int eta, int z0, int code, bool valid = true) {
+  return (uint32_t(valid) << 31) | (uint32_t(quality & 3) << 29) | (uint32_t(phi & 255) << 20) |
+         (uint32_t(eta & 127) << 13) | (uint32_t(z0 & 31) << 8) | uint32_t(code & 255);
+}
+
+calc::Track track(int quality, int phi, int eta, int z0, int code) {
+  return calc::track_from_word(track_word(quality, phi, eta, z0, code));
+}
+
 // a bench that drives the model at the pins with well-formed frames
 
 struct Bench {
@@ -562,6 +571,51 @@ int main() {
     c.expect(x && x->tag.bank == 1, "marker crossing on bank B");
   });
 
+  run("trk_registers_and_swap", [](Check& c) {
+    Bench b;
+    b.reset();
+    b.run(40);
+    c.eq(b.rd(0x1140).rdata, 0x0404u, "TRK_WINDOW shadow reset");
+    c.eq(b.rd(0x1148).rdata, 0x020003FFu, "TRK_VTX shadow reset");
+    c.eq(b.rd(0x2148).rdata, 0x020003FFu, "TRK_VTX active reset");
+    c.eq(b.rd(0x114C).rdata, 0x10000808u, "TRK_ISO shadow reset");
+    c.eq(b.rd(0x214C).rdata, 0x10000808u, "TRK_ISO active reset");
+    auto d = b.m.bank(0).trk();
+    c.expect(d.vtx_pt_max == 1023 && d.vtx_qmin == 0 && d.vtx_dz == 2 && !d.assoc_match && !d.assoc_iso,
+             "TRK_VTX reset fields");
+    c.expect(d.iso_deta == 8 && d.iso_dphi == 8 && d.iso_qmin == 0 && d.iso_frac == 16, "TRK_ISO reset fields");
+
+    for (uint32_t off : {0x1140u, 0x1148u, 0x114Cu}) c.expect(!b.wr(off, 0xFFFFFFFF).err, "write all ones");
+    c.eq(b.rd(0x1140).rdata, 0x0003FF7Fu, "TRK_WINDOW defined bits, 18 dropped");
+    c.eq(b.rd(0x1148).rdata, 0xDF0303FFu, "TRK_VTX defined bits");
+    c.eq(b.rd(0x114C).rdata, 0xFF03FF7Fu, "TRK_ISO defined bits");
+
+    b.wr(0x1140, 6u | (7u << 8) | (1u << 16) | (1u << 18));
+    b.wr(0x1148, 700u | (2u << 16) | (5u << 24) | (1u << 30));
+    b.wr(0x114C, 3u | (9u << 8) | (1u << 16) | (40u << 24));
+    c.eq(b.rd(0x1140).rdata, 0x00010706u, "TRK_WINDOW fields");
+    d = b.m.bank(1).trk();
+    c.expect(d.deta == 6 && d.dphi == 7 && d.qmin == 1, "TRK_WINDOW decode, qmin from 17:16");
+    c.expect(d.vtx_pt_max == 700 && d.vtx_qmin == 2 && d.vtx_dz == 5 && d.assoc_match && !d.assoc_iso,
+             "TRK_VTX decode");
+    c.expect(d.iso_deta == 3 && d.iso_dphi == 9 && d.iso_qmin == 1 && d.iso_frac == 40, "TRK_ISO decode");
+    b.wr(0x1148, 0x80000000u, 0x8);
+    c.eq(b.rd(0x1148).rdata, 0x800202BCu, "TRK_VTX byte 3");
+    d = b.m.bank(1).trk();
+    c.expect(!d.assoc_match && d.assoc_iso && d.vtx_dz == 0 && d.vtx_pt_max == 700, "assoc_iso at bit 31");
+    c.eq(b.m.bank(0).trk().vtx_dz, 2, "active bank untouched");
+
+    b.wr(0x0004, 1);
+    b.start();
+    b.markers.insert(2);
+    b.run_to(b.t0 + 20 + 200);
+    c.expect(!b.m.swap_pending(), "copy done");
+    c.eq(b.rd(0x2148).rdata, 0x800202BCu, "active TRK_VTX");
+    c.eq(b.rd(0x214C).rdata, 0x28010903u, "active TRK_ISO");
+    c.eq(b.rd(0x114C).rdata, 0x28010903u, "TRK_ISO copied into the shadow");
+    c.eq(b.m.bank(0).trk().iso_frac, 40, "copy decode");
+  });
+
   // sums
 
   run("sum_coefficients", [](Check& c) {
@@ -694,6 +748,240 @@ int main() {
     c.eq(calc::track_category(inv, tr, cfg), 0, "invalid entry");
   });
 
+
+  run("track_word_decode", [](Check& c) {
+    calc::Track t = calc::track_from_word((1u << 31) | (3u << 29) | (1u << 28) | (255u << 20) | (79u << 13) | (16u << 8) | 200u);
+    c.expect(t.valid && t.charge, "valid and charge");
+    c.eq(t.quality, 3, "quality");
+    c.eq(t.phi, 255, "phi");
+    c.eq(t.eta, 79, "eta");
+    c.eq(t.z0, -16, "z0");
+    c.eq(calc::z_bin(t), 0, "bin");
+    c.eq(t.code, 200, "code");
+    c.eq(t.pt, 512, "pT of code 200");
+    t = calc::track_from_word((1u << 31) | (15u << 8) | 255u);
+    c.eq(t.z0, 15, "z0 15");
+    c.eq(calc::z_bin(t), 31, "bin 31");
+    c.eq(t.pt, 952, "pT of code 255");
+    c.eq(calc::track_from_word((1u << 31) | 100u).pt, 136, "pT of code 100");
+    c.eq(calc::track_from_word((1u << 31) | 191u).pt, 444, "pT of code 191");
+    c.expect(!calc::track_from_word(0x7FFFFFFFu).valid, "valid bit 0");
+  });
+
+  run("vertex_edge_bins", [](Check& c) {
+    calc::TrkConfig cfg;
+    calc::TrackSet tr{};
+    auto v = calc::vertex(tr, cfg);
+    c.expect(!v.found && v.bin == 0, "no track, not found, bin 0");
+    tr[7] = calc::track_from_word(track_word(0, 10, 10, 4, 50, false));
+    v = calc::vertex(tr, cfg);
+    c.expect(!v.found && v.bin == 0, "an invalid word is no track");
+
+    tr[7] = track(0, 10, 10, -16, 10);  // alone in bin 0
+    auto h = calc::vertex_histogram(tr, cfg);
+    c.eq(h[0], 10, "H[0]");
+    auto w = calc::vertex_windows(h);
+    c.expect(w[0] == 10 && w[1] == 10 && w[2] == 0 && w[31] == 0, "W[0] and W[1] from H[0]");
+    v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 0, "bin 0 alone gives v = 0");
+
+    tr[7] = track(0, 10, 10, -11, 10);  // bin 5
+    v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 4, "bin 5 alone gives v = 4");
+
+    tr[7] = track(0, 10, 10, 15, 7);
+    tr[60] = track(0, 90, 30, 15, 9);
+    h = calc::vertex_histogram(tr, cfg);
+    c.eq(h[31], 16, "H[31]");
+    v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 30, "bin 31 only gives v = 30");
+  });
+
+  run("vertex_equal_windows", [](Check& c) {
+    calc::TrkConfig cfg;
+    calc::TrackSet tr{};
+    tr[0] = track(0, 0, 0, 9, 10);    // bin 25
+    tr[40] = track(0, 0, 0, -6, 5);   // bin 10
+    tr[79] = track(0, 0, 0, -5, 5);   // bin 11
+    auto w = calc::vertex_windows(calc::vertex_histogram(tr, cfg));
+    c.expect(w[9] == 5 && w[10] == 10 && w[11] == 10 && w[12] == 5, "windows around bins 10 and 11");
+    c.expect(w[24] == 10 && w[25] == 10 && w[26] == 10, "windows around bin 25");
+    auto v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 10, "lowest of the largest windows");
+  });
+
+  run("vertex_pt_max_and_quality", [](Check& c) {
+    calc::TrkConfig cfg;
+    calc::TrackSet tr{};
+    tr[3] = track(0, 0, 0, -8, 155);  // bin 8, pT 300
+    tr[4] = track(0, 0, 0, 4, 82);    // bin 20, pT 100
+    tr[5] = track(0, 0, 0, 4, 82);
+    auto v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 7, "300 in bin 8 beats 200 in bin 20");
+    cfg.vtx_pt_max = 150;
+    c.eq(calc::vertex_histogram(tr, cfg)[8], 150, "H[8] capped");
+    v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 19, "capped at 150, bin 20 wins");
+    cfg.vtx_pt_max = 0;
+    c.expect(!calc::vertex(tr, cfg).found, "cap 0 finds nothing");
+
+    cfg = calc::TrkConfig{};
+    tr = calc::TrackSet{};
+    tr[0] = track(2, 0, 0, -8, 40);  // bin 8
+    tr[1] = track(1, 0, 0, 4, 50);   // bin 20
+    cfg.vtx_qmin = 1;
+    c.eq(calc::vertex(tr, cfg).bin, 19, "both counted at vtx_qmin 1");
+    cfg.vtx_qmin = 2;
+    v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 7, "quality 2 at vtx_qmin 2");
+    cfg.vtx_qmin = 3;
+    v = calc::vertex(tr, cfg);
+    c.expect(!v.found && v.bin == 0, "none at vtx_qmin 3");
+  });
+
+  run("association_window", [](Check& c) {
+    calc::TrkConfig cfg;  // vtx_dz 2
+    calc::Vertex v{true, 10};
+    auto at = [](int bin) { return track(0, 0, 0, bin - 16, 1); };
+    c.expect(calc::associated(at(8), v, cfg) && calc::associated(at(12), v, cfg), "|b - v| = vtx_dz");
+    c.expect(!calc::associated(at(7), v, cfg) && !calc::associated(at(13), v, cfg), "|b - v| = vtx_dz + 1");
+    cfg.vtx_dz = 0;
+    c.expect(calc::associated(at(10), v, cfg) && !calc::associated(at(11), v, cfg), "vtx_dz 0");
+    cfg.vtx_dz = 31;
+    c.expect(calc::associated(at(31), calc::Vertex{true, 0}, cfg), "vtx_dz 31");
+    c.expect(!calc::associated(at(0), calc::Vertex{false, 0}, cfg), "none when not found");
+  });
+
+  // e/gamma at ring 5, column 10: eta_c 22, phi_c 42
+  run("best_track_and_isolation_window", [](Check& c) {
+    calc::EgCand e{true, 5, 10, 100};
+    calc::TrkConfig cfg;  // match 4/4, isolation 8/8, iso_frac 16
+    calc::TrackSet tr{};
+    calc::Vertex none;
+    tr[0] = track(0, 42, 22, 0, 50);
+    tr[1] = track(0, 42, 28, 0, 25);  // isolation set only
+    c.eq(calc::best_track(e, tr, none, cfg), 0, "best inside both windows");
+    auto s = calc::track_iso_sum(e, tr, none, cfg);
+    c.expect(s.total == 75 && s.rest == 25, "T 75, p 50 subtracted");
+    c.expect(calc::track_isolated(e, tr, none, cfg), "64 * 25 = 16 * 100");
+    c.eq(calc::track_category(e, tr, none, cfg), 1, "good at 16 * 50 = 8 * 100");
+    tr[1] = track(0, 42, 28, 0, 26);
+    c.expect(!calc::track_isolated(e, tr, none, cfg), "64 * 26 > 16 * 100");
+
+    // best track outside the isolation window: nothing subtracted
+    cfg.iso_deta = 2;
+    tr = calc::TrackSet{};
+    tr[0] = track(0, 42, 26, 0, 50);
+    tr[1] = track(0, 42, 22, 0, 20);
+    c.eq(calc::best_track(e, tr, none, cfg), 0, "best outside the isolation window");
+    s = calc::track_iso_sum(e, tr, none, cfg);
+    c.expect(s.total == 20 && s.rest == 20, "T 20, p 0");
+    c.expect(calc::track_isolated(e, tr, none, cfg), "64 * 20 <= 16 * 100");
+    cfg.iso_deta = 4;
+    s = calc::track_iso_sum(e, tr, none, cfg);
+    c.expect(s.total == 70 && s.rest == 20, "T 70, p 50 once inside");
+
+    calc::EgCand inv = e;
+    inv.valid = false;
+    c.expect(!calc::track_isolated(inv, calc::TrackSet{}, none, cfg), "invalid entry");
+  });
+
+  run("best_track_equal_pt", [](Check& c) {
+    calc::EgCand e{true, 5, 10, 100};
+    calc::TrkConfig cfg;
+    cfg.iso_deta = 2;
+    calc::Vertex none;
+    calc::TrackSet tr{};
+    tr[3] = track(0, 42, 26, 0, 40);  // matching window only
+    tr[7] = track(0, 42, 22, 0, 40);  // both
+    c.eq(calc::best_track(e, tr, none, cfg), 7, "later index in the isolation set");
+    auto s = calc::track_iso_sum(e, tr, none, cfg);
+    c.expect(s.total == 40 && s.rest == 0, "p 40 subtracted");
+    c.expect(calc::track_isolated(e, tr, none, cfg), "isolated");
+    std::swap(tr[3], tr[7]);
+    c.eq(calc::best_track(e, tr, none, cfg), 3, "earlier index in the isolation set");
+    c.expect(calc::track_isolated(e, tr, none, cfg), "isolated, swapped");
+    c.eq(calc::best_track(e, calc::TrackSet{}, none, cfg), -1, "no track");
+  });
+
+  run("iso_sum_saturation", [](Check& c) {
+    calc::EgCand e{true, 10, 10, 4095};  // eta_c 42, phi_c 42
+    calc::TrkConfig cfg;
+    cfg.iso_frac = 255;
+    calc::TrackSet tr{};
+    for (int i = 0; i < 34; ++i) tr[i] = track(0, 42, 42, 0, 255);
+    auto v = calc::vertex(tr, cfg);
+    auto s = calc::track_iso_sum(e, tr, v, cfg);
+    c.expect(s.total == 32368 && s.rest == 31416, "34 tracks, 34 * 952");
+    tr[34] = track(0, 42, 42, 0, 255);
+    s = calc::track_iso_sum(e, tr, v, cfg);
+    c.expect(s.total == 32767 && s.rest == 31815, "35 tracks saturate");
+    for (int i = 0; i < kTracks; ++i) tr[i] = track(0, 42, 42, 0, 255);
+    v = calc::vertex(tr, cfg);
+    s = calc::track_iso_sum(e, tr, v, cfg);
+    c.expect(s.total == 32767 && s.rest == 31815, "80 tracks saturate");
+    c.expect(!calc::track_isolated(e, tr, v, cfg), "not isolated");
+    c.eq(calc::track_category(e, tr, v, cfg), 2, "16 * 952 < 8 * 4095");
+  });
+
+  run("iso_qmin_at_the_cut", [](Check& c) {
+    calc::EgCand e{true, 5, 10, 100};
+    calc::TrkConfig cfg;
+    calc::Vertex none;
+    calc::TrackSet tr{};
+    tr[4] = track(2, 42, 28, 0, 26);
+    cfg.iso_qmin = 2;
+    c.eq(calc::track_iso_sum(e, tr, none, cfg).total, 26, "quality 2 at iso_qmin 2");
+    c.expect(!calc::track_isolated(e, tr, none, cfg), "not isolated");
+    cfg.iso_qmin = 3;
+    c.eq(calc::track_iso_sum(e, tr, none, cfg).total, 0, "quality 2 below iso_qmin 3");
+    c.expect(calc::track_isolated(e, tr, none, cfg), "isolated");
+    tr[4] = track(2, 42, 22, 0, 50);
+    cfg.qmin = 2;
+    c.eq(calc::track_category(e, tr, none, cfg), 1, "quality 2 at qmin 2");
+    cfg.qmin = 3;
+    c.eq(calc::track_category(e, tr, none, cfg), 0, "quality 2 below qmin 3");
+  });
+
+  run("association_in_matching_and_isolation", [](Check& c) {
+    calc::EgCand e{true, 5, 10, 100};
+    calc::TrkConfig cfg;  // vtx_dz 2
+    calc::TrackSet tr{};
+    tr[0] = track(0, 42, 22, -6, 50);   // bin 10, both windows
+    tr[1] = track(0, 42, 28, 9, 30);    // bin 25, isolation set only
+    tr[2] = track(0, 200, 70, -6, 180); // bin 10, pT 400, far away
+    tr[3] = track(0, 43, 23, 14, 155);  // bin 30, pT 300, both windows
+    auto v = calc::vertex(tr, cfg);
+    c.expect(v.found && v.bin == 9, "vertex from 450 in bin 10");
+    c.expect(calc::associated(tr[0], v, cfg) && !calc::associated(tr[1], v, cfg) && !calc::associated(tr[3], v, cfg),
+             "association");
+    struct Want {
+      bool match, iso;
+      int cat;
+      uint32_t total, rest;
+      bool isolated;
+    };
+    const Want want[] = {{false, false, 2, 380, 80, false},
+                         {true, false, 1, 380, 330, false},
+                         {false, true, 2, 50, 50, false},
+                         {true, true, 1, 50, 0, true}};
+    for (auto& w : want) {
+      cfg.assoc_match = w.match;
+      cfg.assoc_iso = w.iso;
+      std::string at = " at assoc_match " + std::to_string(w.match) + ", assoc_iso " + std::to_string(w.iso);
+      c.eq(calc::track_category(e, tr, v, cfg), w.cat, "category" + at);
+      auto s = calc::track_iso_sum(e, tr, v, cfg);
+      c.eq(s.total, w.total, "T" + at);
+      c.eq(s.rest, w.rest, "S" + at);
+      c.eq(calc::track_isolated(e, tr, v, cfg), w.isolated, "trk_iso" + at);
+      c.eq(calc::track_category(e, tr, cfg), w.cat, "category with its own vertex" + at);
+    }
+    cfg.assoc_match = true;
+    cfg.vtx_dz = 0;
+    c.eq(calc::track_category(e, tr, v, cfg), 0, "nothing associated at vtx_dz 0");
+    c.eq(calc::track_category(e, tr, calc::Vertex{}, cfg), 0, "nothing associated without a vertex");
+  });
+
   // decision
 
   run("conditions_and_truth_table", [](Check& c) {
@@ -732,6 +1020,58 @@ int main() {
     c.expect(calc::algorithm(a, cb), "index {v,c3,c2,c1,c0} = 00101");
     a.veto = 100;
     c.expect(!calc::algorithm(a, cb), "veto moves the index");
+  });
+
+  run("eg_track_isolation_selection", [](Check& c) {
+    auto put = [](calc::CondWord& w, int lo, int width, uint64_t v) {
+      for (int b = 0; b < width; ++b)
+        if ((v >> b) & 1) w[(lo + b) / 32] |= 1u << ((lo + b) % 32);
+    };
+    auto count = [&](int sel, int n) {
+      calc::CondWord w{};
+      put(w, 0, 3, 1);
+      put(w, 28, 7, 127);
+      put(w, 35, 8, sel);
+      put(w, 43, 4, n);
+      return w;
+    };
+    auto pair = [&](int list_a, int sel_a, int list_b, int sel_b) {
+      calc::CondWord w{};
+      put(w, 0, 3, 4);
+      put(w, 3, 2, list_a);
+      put(w, 28, 7, 127);
+      put(w, 35, 8, sel_a);
+      put(w, 47, 2, list_b);
+      put(w, 87, 7, 127);
+      put(w, 56, 8, sel_b);
+      return w;
+    };
+    calc::Lists l;
+    l.eg[0] = {true, 4, 8, 50};
+    l.cat[0] = 1;
+    l.trk_iso[0] = true;
+    l.eg[1] = {true, 6, 9, 45};
+    l.cat[1] = 1;
+    l.trk_iso[1] = false;
+    l.trk_iso[2] = true;  // invalid entry
+    l.jet[0] = {true, 2, 5, 80};
+
+    c.expect(calc::condition(count(0x0A, 1), l), "one isolated electron");
+    c.expect(!calc::condition(count(0x0A, 2), l), "only one isolated");
+    c.expect(calc::condition(count(0x02, 2), l), "bit 3 clear takes both");
+    c.expect(!calc::condition(count(0x08, 1), l), "bit 3 alone selects no category");
+
+    c.expect(calc::condition(pair(0, 0x0A, 0, 0x02), l), "leg A isolated");
+    c.expect(calc::condition(pair(0, 0x02, 0, 0x0A), l), "leg B isolated");
+    c.expect(!calc::condition(pair(0, 0x0A, 0, 0x0A), l), "both legs isolated");
+    c.expect(calc::condition(pair(1, 0, 0, 0x0A), l), "jet and isolated e/gamma in leg B");
+    c.expect(calc::condition(pair(0, 0x0A, 1, 0), l), "isolated e/gamma in leg A and jet");
+    l.trk_iso[0] = false;
+    c.expect(!calc::condition(count(0x0A, 1), l), "count needs trk_iso");
+    c.expect(!calc::condition(pair(1, 0, 0, 0x0A), l), "leg B needs trk_iso");
+    c.expect(!calc::condition(pair(0, 0x0A, 1, 0), l), "leg A needs trk_iso");
+    l.trk_iso[1] = true;
+    c.expect(calc::condition(pair(0, 0x0A, 1, 0), l), "entry 1 isolated");
   });
 
   run("prescale_exact_counts", [](Check& c) {
@@ -1091,6 +1431,61 @@ int main() {
     c.eq(r.beat[24], (1ull << 31) | (1ull << 30) | (3ull << 25) | (10ull << 20) | 60ull, "tau word");
     c.expect(!r.beat[25] && !r.beat[26] && !r.beat[27], "invalid tau entries are 0");
     c.eq(kRecordBeats, 28, "record beats");
+  });
+
+  // e/gamma at ring 6, column 20 (eta_c 26, phi_c 82) with E = 60, and tracks in z bin 11
+  auto track_payload = [](int l, uint64_t, int k) -> uint32_t {
+    if (l == 20 && k == 3) return 60;
+    if (l == 64 && k == 0) return track_word(1, 82, 26, -5, 40);
+    if (l == 65 && k == 5) return track_word(0, 82, 32, -5, 20);           // isolation set only
+    if (l == 71 && k == 9) return track_word(3, 82, 26, 15, 255, false);   // not a track
+    return 0;
+  };
+
+  run("record_track_bits", [&](Check& c) {
+    Bench b;
+    b.payload = track_payload;
+    bring_up(b, 1, true);
+    b.run_to(b.t0 + 10 * 40);
+    c.expect(!b.m.records.empty(), "records");
+    if (b.m.records.empty()) return;
+    const Record& r = b.m.records.front();
+    // good match at 16 * 40 = 640, S = 60 - 40 = 20 and 64 * 20 > 16 * 60
+    c.eq(r.beat[5] & 0xFFFFFFFF, (1ull << 31) | (1ull << 29) | (6ull << 24) | (20ull << 18) | 60ull, "e/gamma word");
+    c.eq(r.beat[3] >> 24 & 0x3F, 0x20u | 10u, "vertex found at bin 10");
+    c.eq(r.beat[3] & 0xFFF, 0u, "no lane error");
+    const CrossingResult* x = b.m.crossing(20);
+    c.expect(x && x->lists.vtx.found && x->lists.vtx.bin == 10 && !x->lists.trk_iso[0] && x->lists.cat[0] == 1,
+             "stored lists");
+  });
+
+  run("track_settings_follow_crossing_bank", [&](Check& c) {
+    Bench b;
+    b.payload = track_payload;
+    b.reset();
+    b.run(40);
+    program(b, 0, 256);
+    b.wr(0x1148, 0x3FFu | (1u << 30));  // vtx_dz 0, assoc_match
+    b.start();
+    b.markers.insert(1);
+    b.markers.insert(15);
+    b.run_to(b.t0 + 10 * 8);
+    b.wr(0x0004, 1);
+    b.run_to(b.t0 + 10 * 40);
+    const CrossingResult* a = b.m.crossing(10);
+    const CrossingResult* x = b.m.crossing(20);
+    c.expect(a && x, "crossings stored");
+    if (!a || !x) return;
+    c.expect(a->taking_part[20] && a->taking_part[64] && a->taking_part[65], "lanes take part before the swap");
+    c.expect(a->tag.bank == 0 && x->tag.bank == 1, "banks");
+    c.eq(a->lists.cat[0], 1, "bank A matches any z");
+    c.eq(x->lists.cat[0], 0, "bank B needs association, bin 11 against v = 10 at vtx_dz 0");
+    c.expect(x->lists.vtx.found && x->lists.vtx.bin == 10, "vertex in bank B");
+    c.expect(!b.m.records.empty(), "records");
+    if (b.m.records.empty()) return;
+    const Record& r = b.m.records.back();
+    c.eq(r.beat[3] >> 31 & 1, 1u, "record of bank B");
+    c.eq(r.beat[5] & 0xFFFFFFFF, (1ull << 31) | (6ull << 24) | (20ull << 18) | 60ull, "no-track category");
   });
 
   run("strobe_and_marker_events", [&](Check& c) {
