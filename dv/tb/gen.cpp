@@ -153,6 +153,8 @@ unsigned Gen::uniform(unsigned lo, unsigned hi) {
 
 bool Gen::chance(double p) { return std::uniform_real_distribution<double>(0.0, 1.0)(rng_) < p; }
 
+int Gen::random_z0() { return static_cast<int>(uniform(0, 31)) - 16; }
+
 void Gen::pileup(Event& event, double occupancy, unsigned max_code, unsigned min_code) {
   for (int r = 0; r < kRings; ++r)
     for (int c = 0; c < kColumns; ++c) {
@@ -196,11 +198,12 @@ void Gen::shower(Event& event, int ring, int col, unsigned et, bool electron) {
     if (slot < 0) return;
     Track& t = event.tracks[slot];
     t.valid = true;
-    t.quality = 7;
+    t.quality = 3;
     t.charge = uniform(0, 1);
     t.eta = static_cast<unsigned>(std::clamp(4 * ring + 2 + static_cast<int>(uniform(0, 2)) - 1, 0, 79));
     t.phi = static_cast<unsigned>((4 * col + 2 + static_cast<int>(uniform(0, 2)) - 1 + 256) % 256);
-    t.pt = et;
+    t.z0 = random_z0();
+    t.pt_code = encode(et);
   }
 }
 
@@ -302,11 +305,12 @@ void Gen::stray_tracks(Event& event, int count, const std::vector<std::pair<int,
   for (int placed = 0, tries = 0; placed < count && tries < 1000; ++tries) {
     Track t;
     t.valid = true;
-    t.quality = uniform(0, 7);
+    t.quality = uniform(0, 3);
     t.charge = uniform(0, 1);
     t.eta = uniform(0, 79);
     t.phi = uniform(0, 255);
-    t.pt = uniform(1, 200);
+    t.z0 = random_z0();
+    t.pt_code = encode(uniform(1, 200));
     bool clear = true;
     for (auto [ring, col] : keep_out) {
       int de = std::abs(static_cast<int>(t.eta) - (4 * ring + 2));

@@ -98,6 +98,7 @@ class Gen {
   std::mt19937_64& rng() { return rng_; }
   unsigned uniform(unsigned lo, unsigned hi);  // inclusive
   bool chance(double p);
+  int random_z0();   // -16 to 15
 
   void pileup(Event& event, double occupancy, unsigned max_code, unsigned min_code = 1);
   void random_codes(Event& event);

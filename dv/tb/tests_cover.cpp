@@ -162,11 +162,12 @@ void test_cover_tracks_window(Env& env) {
     for (int i = 0; i < kTracks; ++i) {
       Track& t = ev.tracks[i];
       t.valid = true;
-      t.quality = g.uniform(kQualityMin, 7);
+      t.quality = g.uniform(kQualityMin, 3);
       t.charge = g.uniform(0, 1);
       t.eta = static_cast<unsigned>(std::clamp(4 * ring + 2 + static_cast<int>(g.uniform(0, 8)) - 4, 0, 79));
       t.phi = static_cast<unsigned>((4 * col + 2 + static_cast<int>(g.uniform(0, 8)) - 4 + 256) % 256);
-      t.pt = g.uniform(1, 150);
+      t.z0 = g.random_z0();
+      t.pt_code = encode(g.uniform(1, 150));
     }
   };
   env.start([&] {

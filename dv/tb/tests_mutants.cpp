@@ -13,7 +13,7 @@ void test_trk_window_edges(Env& env) {
   Gen& g = env.gen;
   const unsigned deta = g.uniform(1, 8);
   const unsigned dphi = g.uniform(1, 12);
-  const unsigned qmin = g.uniform(1, 6);
+  const unsigned qmin = g.uniform(1, 3);
   struct Placed {
     int ring = 0, col = 0;
     bool inside = false;
@@ -29,7 +29,7 @@ void test_trk_window_edges(Env& env) {
     g.shower(ev, p.ring, p.col, g.uniform(40, 120), false);
 
     int eta = 4 * p.ring + 2, phi = 4 * p.col + 2;
-    unsigned quality = 7;
+    unsigned quality = 3;
     p.inside = g.chance(0.5);
     int reach = p.inside ? 0 : 1;
     int side = g.chance(0.5) ? 1 : -1;
@@ -50,7 +50,8 @@ void test_trk_window_edges(Env& env) {
     t.charge = g.uniform(0, 1);
     t.eta = static_cast<unsigned>(eta);
     t.phi = static_cast<unsigned>((phi + 256) % 256);
-    t.pt = g.uniform(1, 200);
+    t.z0 = g.random_z0();
+    t.pt_code = encode(g.uniform(1, 200));
     placed[n] = p;
   };
 

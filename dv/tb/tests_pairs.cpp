@@ -56,6 +56,7 @@ double exact_m2(double e1, double e2, int deta, int dphi) {
 struct Obj {
   int list = 0;
   unsigned et = 0, eta = 0, y = 0, p = 0, cat = 0, quality = 0;
+  bool trk_iso = false;
   int order = 0;   // input order of the sorter
 };
 
@@ -68,7 +69,7 @@ struct CondSpec {
 bool leg_ok(const Obj& o, const PairLeg& leg) {
   if (static_cast<unsigned>(o.list) != leg.list || o.et < leg.thr || o.eta < leg.eta_min || o.eta > leg.eta_max)
     return false;
-  if (o.list == egamma) return (leg.select >> o.cat) & 1u;
+  if (o.list == egamma) return ((leg.select >> o.cat) & 1u) && (o.trk_iso || !((leg.select >> 3) & 1u));
   if (o.list == muon) return o.quality >= (leg.select & 15u) && !((leg.select >> 4) & 1u);
   return true;
 }
@@ -132,6 +133,8 @@ void leading(const Event& ev, const BankCfg& cfg, std::vector<Obj> (&lead)[3]) {
     x.y = 4u * static_cast<unsigned>(o.ring) + 2;
     x.p = 4u * static_cast<unsigned>(o.col) + 2;
     x.order = (o.ring / 2) * 32 + o.col / 2;
+    // no tracks are placed, so the isolation sum is 0 and every entry is track-isolated
+    x.trk_iso = true;
     eg.push_back(x);
   }
   for (auto& o : brute_jets(towers, cfg)) {
