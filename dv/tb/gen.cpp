@@ -1,6 +1,7 @@
 #include "gen.h"
 
 #include <algorithm>
+#include <cmath>
 
 namespace tb {
 
@@ -155,6 +156,11 @@ bool Gen::chance(double p) { return std::uniform_real_distribution<double>(0.0, 
 
 int Gen::random_z0() { return static_cast<int>(uniform(0, 31)) - 16; }
 
+unsigned Gen::spectrum(unsigned lo, unsigned mean, unsigned hi) {
+  double x = std::exponential_distribution<double>(1.0 / std::max(mean, 1u))(rng_);
+  return static_cast<unsigned>(std::min<double>(lo + std::floor(x), hi));
+}
+
 void Gen::pileup(Event& event, double occupancy, unsigned max_code, unsigned min_code) {
   for (int r = 0; r < kRings; ++r)
     for (int c = 0; c < kColumns; ++c) {
@@ -175,7 +181,7 @@ void Gen::random_codes(Event& event) {
     }
 }
 
-void Gen::shower(Event& event, int ring, int col, unsigned et, bool electron) {
+void Gen::shower(Event& event, int ring, int col, unsigned et, bool electron, int z0) {
   // 70% in the seed, 20% in the next column and 10% in the next ring,
   // all inside the seed's first window
   auto put = [&](int r, int c, unsigned value) {
@@ -202,7 +208,7 @@ void Gen::shower(Event& event, int ring, int col, unsigned et, bool electron) {
     t.charge = uniform(0, 1);
     t.eta = static_cast<unsigned>(std::clamp(4 * ring + 2 + static_cast<int>(uniform(0, 2)) - 1, 0, 79));
     t.phi = static_cast<unsigned>((4 * col + 2 + static_cast<int>(uniform(0, 2)) - 1 + 256) % 256);
-    t.z0 = random_z0();
+    t.z0 = z0 == kAnyZ0 ? random_z0() : std::clamp(z0, -16, 15);
     t.pt_code = encode(et);
   }
 }
@@ -324,6 +330,54 @@ void Gen::stray_tracks(Event& event, int count, const std::vector<std::pair<int,
     event.tracks[slot] = t;
     ++placed;
   }
+}
+
+int Gen::vertices(Event& event, const std::vector<std::pair<int, int>>& centres, const VertexPlan& plan) {
+  auto place = [&](int z0, unsigned quality, unsigned pt, int eta, int phi) {
+    int slot = free_track_slot(event);
+    if (slot < 0) return;
+    Track& t = event.tracks[slot];
+    t.valid = true;
+    t.quality = quality;
+    t.charge = uniform(0, 1);
+    t.eta = static_cast<unsigned>(std::clamp(eta, 0, 79));
+    t.phi = static_cast<unsigned>((phi % 256 + 256) % 256);
+    t.z0 = std::clamp(z0, -16, 15);
+    t.pt_code = encode(pt);
+  };
+  auto spread = [&](int z0, unsigned wide) {
+    return z0 + static_cast<int>(uniform(0, 2 * wide)) - static_cast<int>(wide);
+  };
+
+  // the primary vertex keeps off the ends, so its spread stays in range
+  int primary = static_cast<int>(uniform(0, 27)) - 14;
+  if (plan.primary) {
+    int count = static_cast<int>(uniform(2, static_cast<unsigned>(std::max(plan.primary_tracks, 2))));
+    for (int i = 0; i < count; ++i)
+      place(spread(primary, chance(0.8) ? 1 : 2), chance(0.8) ? uniform(2, 3) : uniform(0, 1),
+            spectrum(2, plan.primary_mean, 952), static_cast<int>(uniform(0, 79)), static_cast<int>(uniform(0, 255)));
+  }
+
+  for (int v = 0; v < plan.pileup_vertices; ++v) {
+    int z0 = random_z0();
+    int count = static_cast<int>(uniform(1, static_cast<unsigned>(std::max(plan.pileup_tracks, 1))));
+    for (int i = 0; i < count; ++i)
+      place(spread(z0, 1), uniform(0, 3), spectrum(1, plan.pileup_mean, 200), static_cast<int>(uniform(0, 79)),
+            static_cast<int>(uniform(0, 255)));
+  }
+
+  // soft tracks of any vertex inside or just beyond the windows of each shower
+  const int reach = static_cast<int>(plan.window_reach);
+  for (auto [ring, col] : centres) {
+    int count = plan.window_tracks > 0 ? static_cast<int>(uniform(0, static_cast<unsigned>(plan.window_tracks))) : 0;
+    for (int i = 0; i < count; ++i) {
+      int z0 = chance(0.3) ? spread(primary, 2) : random_z0();
+      int eta = 4 * ring + 2 + static_cast<int>(uniform(0, 2 * reach)) - reach;
+      int phi = 4 * col + 2 + static_cast<int>(uniform(0, 2 * reach)) - reach;
+      place(z0, uniform(0, 3), spectrum(1, plan.pileup_mean, 120), eta, phi);
+    }
+  }
+  return primary;
 }
 
 void Gen::muon(Event& event, int index, unsigned eta, unsigned phi, unsigned pt, unsigned quality) {

@@ -92,6 +92,20 @@ uint32_t track_word(const Track& track);
 uint32_t muon_low(const Muon& muon);
 uint32_t muon_high(const Muon& muon);
 
+// primary vertex, pile-up vertices and pile-up tracks near shower centres
+struct VertexPlan {
+  bool primary = true;
+  int primary_tracks = 10;     // at most, at least 2
+  unsigned primary_mean = 40;  // mean pT above 2 of the falling spectrum
+  int pileup_vertices = 3;
+  int pileup_tracks = 4;       // at most, per pile-up vertex
+  unsigned pileup_mean = 6;
+  int window_tracks = 2;       // at most, per shower centre
+  unsigned window_reach = 10;  // quarter units either side of the centre
+};
+
+constexpr int kAnyZ0 = 99;
+
 class Gen {
  public:
   explicit Gen(uint64_t seed) : rng_(seed) {}
@@ -99,11 +113,13 @@ class Gen {
   unsigned uniform(unsigned lo, unsigned hi);  // inclusive
   bool chance(double p);
   int random_z0();   // -16 to 15
+  // falling spectrum from lo, capped at hi
+  unsigned spectrum(unsigned lo, unsigned mean, unsigned hi);
 
   void pileup(Event& event, double occupancy, unsigned max_code, unsigned min_code = 1);
   void random_codes(Event& event);
-  // isolated shower, seed at (ring, col), EM sum about et
-  void shower(Event& event, int ring, int col, unsigned et, bool electron);
+  // isolated shower, seed at (ring, col), EM sum about et; an electron's track at z0, or anywhere for kAnyZ0
+  void shower(Event& event, int ring, int col, unsigned et, bool electron, int z0 = kAnyZ0);
   // deposit of et split over the four towers of super-tower (row, stcol)
   void supertower(Event& event, int row, int stcol, unsigned et);
   void jet(Event& event, int row, int stcol, unsigned et);
@@ -116,6 +132,9 @@ class Gen {
   // tracks in free slots, none within (deta, dphi) of any centre
   void stray_tracks(Event& event, int count, const std::vector<std::pair<int, int>>& keep_out,
                     unsigned deta, unsigned dphi);
+  // tracks of a primary vertex and of pile-up vertices, and pile-up tracks around the shower
+  // centres (ring, column); returns the z0 of the primary vertex
+  int vertices(Event& event, const std::vector<std::pair<int, int>>& centres, const VertexPlan& plan);
   void muon(Event& event, int index, unsigned eta, unsigned phi, unsigned pt, unsigned quality);
   void random_muons(Event& event, int count);
   int free_track_slot(const Event& event);

@@ -2,6 +2,7 @@
 
 #include <algorithm>
 #include <cmath>
+#include <cstdlib>
 
 #include "eul_regs.h"
 
@@ -224,6 +225,75 @@ std::vector<TauObject> brute_taus(const Towers& t, const BankCfg& cfg) {
       out.push_back({i, j, static_cast<unsigned>(et), isolated});
     }
   return out;
+}
+
+Tracks tracks_seen(const Event& event, const std::bitset<kLanes>& taking_part) {
+  Tracks tracks = event.tracks;
+  for (int i = 0; i < kTracks; ++i)
+    if (!taking_part[kFirstTrackLane + i / kFrameWords]) tracks[i] = Track{};
+  return tracks;
+}
+
+Vertex primary_vertex(const Tracks& tracks, const TrkCfg& cfg) {
+  std::array<uint64_t, 34> h{};   // bins -1 to 32
+  for (const Track& t : tracks)
+    if (t.valid && t.quality >= cfg.vtx_qmin) h[t.bin() + 1] += std::min(t.pt(), cfg.vtx_pt_max);
+  Vertex v;
+  uint64_t best = 0;
+  for (unsigned m = 0; m < 32; ++m) {
+    uint64_t w = h[m] + h[m + 1] + h[m + 2];
+    if (w > best) best = w, v.bin = m;
+  }
+  v.found = best > 0;
+  return v;
+}
+
+bool associated(const Track& t, const Vertex& v, const TrkCfg& cfg) {
+  return v.found && static_cast<unsigned>(std::abs(static_cast<int>(t.bin()) - static_cast<int>(v.bin))) <= cfg.vtx_dz;
+}
+
+unsigned phi_distance(unsigned phi, unsigned centre) {
+  unsigned up = (phi - centre) & 0xFFu, down = (centre - phi) & 0xFFu;
+  return std::min(up, down);
+}
+
+TrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks& tracks, const Vertex& vertex,
+                        const TrkCfg& cfg) {
+  TrackMatch m;
+  if (!valid) return m;
+  const int eta_c = 4 * ring + 2;
+  const unsigned phi_c = 4u * static_cast<unsigned>(col) + 2;
+  auto near = [&](const Track& t, unsigned deta, unsigned dphi) {
+    return static_cast<unsigned>(std::abs(static_cast<int>(t.eta) - eta_c)) <= deta &&
+           phi_distance(t.phi, phi_c) <= dphi;
+  };
+
+  std::array<bool, kTracks> in_iso{};
+  uint64_t total = 0;
+  for (int i = 0; i < kTracks; ++i) {
+    const Track& t = tracks[i];
+    in_iso[i] = t.valid && t.quality >= cfg.iso_qmin && near(t, cfg.iso_deta, cfg.iso_dphi) &&
+                (!cfg.assoc_iso || associated(t, vertex, cfg));
+    if (in_iso[i]) total += t.pt();
+  }
+
+  // best: largest pT, and among equals one of the isolation set
+  for (int i = 0; i < kTracks; ++i) {
+    const Track& t = tracks[i];
+    if (!t.valid || t.quality < cfg.qmin || !near(t, cfg.deta, cfg.dphi)) continue;
+    if (cfg.assoc_match && !associated(t, vertex, cfg)) continue;
+    if (m.best < 0 || t.pt() > tracks[m.best].pt() || (t.pt() == tracks[m.best].pt() && in_iso[i] && !in_iso[m.best]))
+      m.best = i;
+  }
+
+  if (m.best >= 0) {
+    uint64_t pt16 = 16ull * tracks[m.best].pt();
+    m.cat = pt16 >= uint64_t(cfg.ratio_lo) * et && pt16 <= uint64_t(cfg.ratio_hi) * et ? 1 : 2;
+  }
+  m.iso_total = static_cast<unsigned>(std::min<uint64_t>(total, 32767));
+  uint64_t s = m.iso_total - (m.best >= 0 && in_iso[m.best] ? tracks[m.best].pt() : 0);
+  m.trk_iso = 64 * s <= uint64_t(cfg.iso_frac) * et;
+  return m;
 }
 
 ExactSums exact_sums(const Towers& t) {

@@ -1,6 +1,7 @@
 #pragma once
 
 #include <array>
+#include <bitset>
 #include <cstdint>
 #include <vector>
 
@@ -8,6 +9,14 @@
 #include "gen.h"
 
 namespace tb {
+
+// track settings of one bank, reset values by default
+struct TrkCfg {
+  unsigned deta = 4, dphi = 4, qmin = 0, ratio_lo = 8, ratio_hi = 32;
+  unsigned vtx_pt_max = 1023, vtx_qmin = 0, vtx_dz = 2;
+  bool assoc_match = false, assoc_iso = false;
+  unsigned iso_deta = 8, iso_dphi = 8, iso_qmin = 0, iso_frac = 16;
+};
 
 // harness copy of one configuration bank, kept from its own APB writes
 struct BankCfg {
@@ -67,6 +76,29 @@ std::vector<EgObject> brute_egamma(const Towers& towers, const BankCfg& cfg);
 std::vector<JetObject> brute_jets(const Towers& towers, const BankCfg& cfg);
 // every tau seed with its ET and isolation flag
 std::vector<TauObject> brute_taus(const Towers& towers, const BankCfg& cfg);
+
+using Tracks = std::array<Track, kTracks>;
+
+struct Vertex {
+  bool found = false;
+  unsigned bin = 0;
+};
+
+struct TrackMatch {
+  unsigned cat = 0;
+  bool trk_iso = false;
+  int best = -1;           // index of the best matched track
+  unsigned iso_total = 0;  // T, before the best track is taken off
+};
+
+// tracks as the block reads them: a track lane that takes no part reads as invalid words
+Tracks tracks_seen(const Event& event, const std::bitset<kLanes>& taking_part);
+Vertex primary_vertex(const Tracks& tracks, const TrkCfg& cfg);
+bool associated(const Track& track, const Vertex& vertex, const TrkCfg& cfg);
+unsigned phi_distance(unsigned phi, unsigned centre);
+// one entry of the sorted e/gamma list against the tracks of its crossing
+TrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks& tracks, const Vertex& vertex,
+                        const TrkCfg& cfg);
 
 // sums in double precision for the tolerance check
 struct ExactSums {
