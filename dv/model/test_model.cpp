@@ -750,7 +750,8 @@ int main() {
 
 
   run("track_word_decode", [](Check& c) {
-    calc::Track t = calc::track_from_word((1u << 31) | (3u << 29) | (1u << 28) | (255u << 20) | (79u << 13) | (16u << 8) | 200u);
+    uint32_t word = (1u << 31) | (3u << 29) | (1u << 28) | (255u << 20) | (79u << 13) | (16u << 8) | 200u;
+    calc::Track t = calc::track_from_word(word);
     c.expect(t.valid && t.charge, "valid and charge");
     c.eq(t.quality, 3, "quality");
     c.eq(t.phi, 255, "phi");
