@@ -26,11 +26,21 @@ and records, answers APB accesses, and keeps the intermediate results of the las
 | `muons(in, st, cfg)` | codes, duplicate removal and isolation of the 16 candidates |
 | `sort_desc(key, valid, n)` | stable descending sort of the valid entries, as indices |
 | `sort_egc`, `sort_jets`, `sort_muons`, `sort_taus` | the four sorted lists |
+| `track_from_word(word)`, `z_bin(t)` | a track from its lane word, with `pt = decode(code)`, and its z bin `z0 + 16` |
+| `vertex_histogram`, `vertex_windows`, `vertex` | the histogram `H`, the window sums `W` and the primary vertex (found, bin) |
+| `associated(t, v, cfg)` | association of a track with the vertex |
+| `in_match_window`, `in_iso_set` | whether a track is in the matching window or the isolation set of an e/gamma entry |
+| `best_track` | index of the best matched track, -1 when there is none |
+| `track_iso_sum`, `track_isolated`, `track_isolation` | `T` and `S` of an entry, its track isolation flag, and the flags of the sorted list |
 | `track_category(s)` | track match categories of the sorted e/gamma list |
 | `condition(s)`, `algorithm`, `prescale` | the decision logic, on 192-bit condition words (`CondWord`) |
 | `pair_cosh`, `pair_cos` | the CH and CS tables, computed from their formulas with halves rounded away from zero |
 | `pair_m2`, `pair_object`, `pair_deta`, `pair_dphi` | pair mass squared with saturation, common positions and separations |
 | `crc16`, `frame_crc`, `frame_side`, `make_frame` | frame CRC, side bits and a well-formed frame |
+
+The vertex, the categories and the track isolation flags of a crossing are computed with the bank of its tag
+and kept in `Lists::vtx`, `Lists::cat` and `Lists::trk_iso`. The forms of `track_category(s)` without a vertex
+find it from the same tracks and settings.
 
 `Bank` keeps the registers of one bank as written and decodes them on demand, apart from the tau
 settings, which are held decoded in `Bank::tau` and refreshed by `Bank::set` and `Bank::reset`. A
@@ -56,7 +66,7 @@ ahead of the decision whose L1A is issued in c + 14.
 
 `crossing(index)` returns the stored results of a crossing: tag, lanes taking part, lane errors, payloads,
 towers, occupancies, candidates, super-towers, jets, taus, sums, muons, tracks, sorted lists, categories,
-condition bits and algorithm bits. `on_crossing` is called after each decision. `lane(l)` gives the lock
+vertex, track isolation flags, condition bits and algorithm bits. `on_crossing` is called after each decision. `lane(l)` gives the lock
 state of a lane, including its skew, mask, sticky flag, error count and phases marked bad.
 
 ## Register reads and open values
@@ -112,6 +122,8 @@ only bounded.
   and addresses from `0x8200` up are unmapped.
 * Condition words 6 and 7 read as 0 and take writes without an error, and the reserved condition bits
   `[55:54]`, `[95:94]` and `[127:126]` read as 0.
+* Of several best tracks with equal pT on the same side of the isolation set, `best_track` returns the lowest
+  index. The choice changes neither the category nor `S`.
 * A candidate of the previous crossing is compared with C's number minus 1, as written. Setting
   `Model::lock_uses_previous_tag` compares it with the number of crossing C-1 instead.
 
@@ -136,6 +148,15 @@ The tau cases cover a seam tie between columns 31 and 0, seeds in rows 0 and 9 w
 grid read 0, a tie across a row boundary, isolation at `64 * I == tau_iso_frac * T` and one unit beyond,
 the order of equal ET in the sorted list, the tau word of a record, the two tau registers across a swap,
 and the 3-bit list codes, including bit 52 on a sum-bit condition and pair conditions that name taus.
+The track cases decode a track word, and place the vertex for a lone track in bin 0, in bin 5 and in bin 31,
+for two equal largest windows, without a valid track, with `vtx_pt_max` capping a track and at `vtx_qmin`.
+They check association at `|b - v|` equal to `vtx_dz` and one beyond, and without a vertex, the best track
+inside and outside the isolation window, the equal-pT tie in both index orders, `T` saturated by 35 and by
+80 tracks, `iso_qmin` and `qmin` at the cut, and the four settings of `assoc_match` and `assoc_iso` on one
+set of tracks. Selection bit 3 is checked on count conditions and on each pair leg, and the two track
+registers for their reset values, defined bits, fields and copy across a swap. At the pins, a record
+carries the vertex in beat 3 and a cleared bit 17 for a track-matched e/gamma entry whose isolation sum is
+too large, and a crossing before and after a swap shows the association setting of its own bank.
 
 ## Mutants
 
@@ -165,3 +186,21 @@ never changed. A mutant counts as killed only when a self-test fails; a build er
 | `tau_cond_mask` | condition bits 52 and 53 are not stored |
 | `tau_word` | the tau row is placed one bit low in the record |
 | `tau_seed_mask` | `TAU_SEED_THR` keeps 12 bits |
+| `vtx_tie` | of equal largest windows, the highest bin is the vertex |
+| `vtx_wrap` | the window of bin 31 takes `H[0]` |
+| `vtx_pt_max` | the histogram ignores `vtx_pt_max` |
+| `z0_sign` | z0 is read unsigned |
+| `assoc_dz` | association needs `abs(b - v)` below `vtx_dz` |
+| `assoc_found` | tracks associate with a vertex that was not found |
+| `assoc_match` | matching ignores `assoc_match` |
+| `assoc_iso` | the isolation set ignores `assoc_iso` |
+| `best_tie` | equal pT does not prefer the isolation set |
+| `iso_p` | the best track is subtracted even outside the isolation set |
+| `iso_saturation` | `T` saturates at 65535 |
+| `iso_qmin` | the isolation set needs quality above `iso_qmin` |
+| `iso_equal` | an entry with `64 * S` equal to `iso_frac * E` is not isolated |
+| `iso_sel_bit` | selection bit 4 requires track isolation |
+| `iso_pair_leg` | the leading e/gamma entry counts as isolated |
+| `iso_word` | the track isolation flag is placed at bit 16 of the e/gamma word |
+| `vtx_beat` | the vertex bin is placed one bit low in beat 3 |
+| `trk_vtx_mask` | `TRK_VTX` keeps bit 29 |
