@@ -10,7 +10,7 @@ namespace tb {
 using Tracks = std::array<Track, kTracks>;
 
 // track settings of one bank, reset values unless changed
-struct TrkCfg {
+struct TrkSet {
   unsigned deta = 4, dphi = 4, qmin = 0;
   unsigned ratio_lo = 8, ratio_hi = 32;
   unsigned vtx_pt_max = 1023, vtx_qmin = 0, vtx_dz = 2;
@@ -23,12 +23,12 @@ struct TrkCfg {
   uint32_t iso_word() const;
 };
 
-struct Vertex {
+struct ZVertex {
   bool found = false;
   unsigned bin = 0;
 };
 
-struct TrackMatch {
+struct ClusterMatch {
   int best = -1;   // track index, -1 with no track in the window
   unsigned cat = 0;
   unsigned total = 0;   // T
@@ -36,16 +36,16 @@ struct TrackMatch {
   bool iso = false;
 };
 
-unsigned phi_distance(unsigned a, unsigned b);
-Vertex primary_vertex(const Tracks& tracks, const TrkCfg& cfg);
-bool associated(const Track& track, const Vertex& vertex, const TrkCfg& cfg);
-bool in_match_window(const Track& track, int ring, int col, const Vertex& vertex, const TrkCfg& cfg);
-bool in_isolation_set(const Track& track, int ring, int col, const Vertex& vertex, const TrkCfg& cfg);
-TrackMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const Vertex& vertex,
-                         const TrkCfg& cfg);
+unsigned phi_gap(unsigned a, unsigned b);
+ZVertex primary_vertex(const Tracks& tracks, const TrkSet& cfg);
+bool associated(const Track& track, const ZVertex& vertex, const TrkSet& cfg);
+bool in_match_window(const Track& track, int ring, int col, const ZVertex& vertex, const TrkSet& cfg);
+bool in_isolation_set(const Track& track, int ring, int col, const ZVertex& vertex, const TrkSet& cfg);
+ClusterMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const ZVertex& vertex,
+                         const TrkSet& cfg);
 
 // the four track registers, in the shadow bank
-void write_trk(Env& env, const TrkCfg& cfg);
+void write_trk(Env& env, const TrkSet& cfg);
 
 void test_trk_vertex(Env& env);
 void test_trk_assoc(Env& env);
