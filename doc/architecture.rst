@@ -63,9 +63,10 @@ Units
      - interleaved running lists
      - 17k, and 4k for the taus
    * - ``eul_trk``
-     - track replay against the 12 sorted clusters, categories
-     - track ring in a 1R1W RAM
-     - 7k
+     - primary vertex, track replay against the 12 sorted clusters,
+       categories, association and track isolation
+     - track ring in a 1R1W RAM, vertex ring in registers
+     - 7k, and 4k for the vertex and isolation
    * - ``eul_gdl``
      - pair kinematics of the leading objects, 128 conditions on 16
        engines, 64 algorithms, prescalers, mask, final OR
@@ -150,7 +151,9 @@ them.
      - 46, 55, 60
    * - sums and their threshold bits
      - 62
-   * - e/gamma with track categories
+   * - vertex of the crossing in the vertex ring
+     - 30
+   * - e/gamma with track categories and isolation, and the vertex
      - 71
    * - trigger vector to ``eul_daq``
      - 72
@@ -165,7 +168,10 @@ A stage holds at most one adder of up to 24 bits and a select, a comparator
 and a select, or a 16x16 multiply. There are two exceptions. The last stage
 of the pair lanes in ``eul_gdl`` holds a 30-bit add and a select, and the
 rate counter update in ``eul_tcs`` takes the register-file read data
-through a select and a 32-bit incrementer to the write port in one cycle. Configuration
+through a select and a 32-bit incrementer to the write port in one cycle.
+In ``eul_trk`` the window sums of the vertex and the isolation sums each add
+the masked pT of the eight tracks of a row to their total in one cycle,
+because a second stage would cost a register per partial sum. Configuration
 and control that fan out to 64 or more sites are registered near their users.
 
 Storage
@@ -189,6 +195,9 @@ Storage
    * - track store
      - 80 tracks per crossing, ring over the crossings in flight
      - register file tiles
+   * - vertex ring
+     - vertex bin and found flag, one entry per track store slot
+     - flip-flops
    * - condition and algorithm tables
      - 16 rows (8 per bank), one row per engine cycle
      - 65 and 16 ``fakeregfile_32x46`` tiles, both banks in each
@@ -244,6 +253,52 @@ The fourth ``eul_srt`` instance takes the 16 slots of each row and keeps the
 eight taus of largest ET. Its list is ready in cycle 55, with the sorted
 e/gamma list, and ``eul_gdl`` holds it with the jets until the trigger vector
 is formed in cycle 72, so the schedule after the tau rows does not change.
+
+Tracks
+------
+
+``eul_trk`` writes each crossing's 80 tracks into the track store as they
+arrive, eight per row in cycles 16 to 25, and replays them from cycle 55,
+when the sorted e/gamma list of the crossing is ready. Both ports of the
+store are busy with a row in every cycle, so the vertex is kept beside the
+store in a register ring with one entry per store slot.
+
+The vertex is built while the rows arrive. Each track's histogram weight
+``min(pT, vtx_pt_max)`` is added straight into the three window sums
+``W[b-1]``, ``W[b]`` and ``W[b+1]`` of its z bin, so the 32 window sums are
+complete in the cycle after the last row, and no histogram is kept. A
+compare tree of three stages, with two levels of compares in each and the
+lower bin kept on a tie, finds the largest window. The vertex is written to
+the ring in cycle 30 at the slot of the crossing's rows, and it is read
+with the list in cycle 55. In simulation the ring also keeps the tag of
+each entry, and an assertion checks it against the replayed crossing.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Cycle after the list
+     - Work
+   * - 0
+     - window bounds of the matching and isolation windows, settings and
+       vertex of the list's bank and crossing, store read of row 0
+   * - 2 to 11
+     - association, window and isolation flags of the 96 track and cluster
+       pairs of a row, decoded pT
+   * - 3 to 12
+     - isolation sums, saturated at 32,767
+   * - 3 to 15
+     - maximum tree over the row and the running best track
+   * - 7 and 8
+     - ratio and isolation products of the cluster ET
+   * - 13
+     - isolation sum taken off the isolation product
+   * - 16
+     - category, best track's pT added back when it is in the isolation
+       set, and the isolation flag
+
+The best track is chosen on a key with the matching flag above the pT and
+the isolation flag below it, so a track of the isolation set wins a pT
+tie and its pT is added back to the margin ``iso_frac * E - 64 * T``.
 
 Decision
 --------
