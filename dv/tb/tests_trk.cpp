@@ -450,7 +450,7 @@ void test_trk_vertex(Env& env) {
   cfg.vtx_pt_max = g.uniform(150, 400);
   cfg.vtx_qmin = g.uniform(1, 3);
   enum Kind { at_2, at_28, at_0, bin_31, tie, above, saturation, quality, none, lone, noise, kinds };
-  TrkBench bench(env, {"vertex at bin 2", "vertex at bin 28", "vertex at bin 0", "tracks in bin 31 only",
+  TrkBench bench(env, {"vertex at bin 2", "vertex at bin 28", "vertex at bin 0", "tracks in bin 31, or in bins 31 and 0",
                        "two equal largest windows", "second window larger by one", "vtx_pt_max saturation",
                        "vtx_qmin at the cut", "no vertex", "vertex among uncounted tracks", "random tracks"});
   bench.timeline.push_back({0, cfg});
@@ -495,10 +495,18 @@ void test_trk_vertex(Env& env) {
         if (g.chance(0.5)) add(ev, 1, g.uniform(1, 500), counted());
         p.vertex = 0;
         break;
-      case bin_31:
-        for (int i = static_cast<int>(g.uniform(1, 4)); i > 0; --i) add(ev, 31, g.uniform(1, 900), counted());
+      case bin_31: {
+        unsigned top_sum = 0;
+        for (int i = static_cast<int>(g.uniform(1, 4)); i > 0; --i) {
+          unsigned pt = exact_above(g.uniform(2, 900));
+          add(ev, 31, pt, counted());
+          top_sum += std::min(pt, cfg.vtx_pt_max);
+        }
+        // a smaller bin 0 leaves v at 30, and wins only if the window of bin 31 wraps to bin 0
+        if (g.chance(0.5)) add(ev, 0, exact_below(g.uniform(1, top_sum - 1)), counted());
         p.vertex = 30;
         break;
+      }
       case tie:
       case above: {
         // the same three bins twice; W peaks at each centre only
