@@ -103,6 +103,7 @@ module daq_records
     if (vec_now) begin
       tvec.tag.xnum  = vec_num_q;
       tvec.sums.met2 = 32'(vec_num_q);
+      tvec.vtx       = '{found: 1'b1, bin: ZBinW'(vec_num_q)};
     end
 
     decision = '0;
@@ -221,6 +222,7 @@ module daq_records
   logic [RamDepth-1:0][TagW-1:0] ram_event;
   logic [RamDepth-1:0][TagW-1:0] ram_xnum;
   logic [RamDepth-1:0][TagW-1:0] ram_sums;
+  logic [RamDepth-1:0][TagW:0] ram_vtx;
 
   always_comb begin
     for (int a = 0; a < RamDepth; a++) begin
@@ -232,6 +234,7 @@ module daq_records
       ram_event[a] = word[32+:TagW];
       ram_xnum[a]  = word[0+:TagW];
       ram_sums[a]  = word[3*AxiDataW+:TagW];
+      ram_vtx[a]   = {word[3*AxiDataW+29], word[3*AxiDataW+24+:TagW]};
     end
   end
 
@@ -239,12 +242,14 @@ module daq_records
     return {slot, WordIdxW'(word)};
   endfunction
 
-  // tags a word must carry at its place in the record with event number num
+  // tags a word must carry at its place in the record with event number num, the
+  // vertex of the header among them
   function automatic logic word_ok(logic [WordW-1:0] word, logic [4:0] index, logic [31:0] num,
                                    logic [Records-1:0][TagW-1:0] xnums);
     logic [TagW-1:0] xnum;
     xnum = xnums[RecPtrW'(num)];
-    return (index != '0 || (word[32+:TagW] == num[TagW-1:0] && word[0+:TagW] == xnum)) &&
+    return (index != '0 || (word[32+:TagW] == num[TagW-1:0] && word[0+:TagW] == xnum &&
+                            word[3*AxiDataW+29] && word[3*AxiDataW+24+:TagW] == xnum)) &&
         (index != LastWord || word[3*AxiDataW+:TagW] == xnum);
   endfunction
 
@@ -360,6 +365,8 @@ module daq_records
       for (int i = 0; i < PendDepth; i++) begin
         if (i < 32'(vectors_waiting_q)) begin
           assert (u_daq.pend_q[u_daq.pend_rd_q+2'(i)].xnum == dec_num_q + xnum_t'(i));
+          assert (u_daq.pend_q[u_daq.pend_rd_q+2'(i)].vtx ==
+                  vtx_t'{found: 1'b1, bin: ZBinW'(dec_num_q + xnum_t'(i))});
           assert ((u_daq.burst_q && u_daq.burst_slot_q == u_daq.pend_q[u_daq.pend_rd_q+2'(i)].slot &&
                    32'(i) + 1 == 32'(vectors_waiting_q)) ||
                   ram_sums[addr(u_daq.pend_q[u_daq.pend_rd_q+2'(i)].slot, LastWord)] ==
@@ -369,6 +376,7 @@ module daq_records
       if (u_daq.hdr_valid_q) begin
         assert (u_daq.hdr_q.event_num[TagW-1:0] == TagW'(accepts_q - 1));
         assert (u_daq.hdr_q.xnum[TagW-1:0] == accept_xnum_q[RecPtrW'(accepts_q-1)]);
+        assert (u_daq.hdr_q.vtx.found && u_daq.hdr_q.vtx.bin[TagW-1:0] == u_daq.hdr_q.xnum[TagW-1:0]);
         assert ((u_daq.burst_q && u_daq.burst_slot_q == u_daq.hdr_q.slot &&
                  vectors_waiting_q == '0 && u_daq.hdr_q.xnum == tvec_hold_q.tag.xnum) ||
                 ram_sums[addr(u_daq.hdr_q.slot, LastWord)] == u_daq.hdr_q.xnum[TagW-1:0]);
@@ -380,6 +388,8 @@ module daq_records
                   TagW'(delivered_q + 32'(tail) + 32'(j)));
           assert (ram_xnum[addr(u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)], '0)] ==
                   accept_xnum_q[RecPtrW'(delivered_q + 32'(tail) + 32'(j))]);
+          assert (ram_vtx[addr(u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)], '0)] ==
+                  {1'b1, accept_xnum_q[RecPtrW'(delivered_q + 32'(tail) + 32'(j))]});
           assert (ram_sums[addr(u_daq.rec_q[u_daq.rec_rd_q+RecPtrW'(j)], LastWord)] ==
                   accept_xnum_q[RecPtrW'(delivered_q + 32'(tail) + 32'(j))]);
         end
@@ -422,6 +432,9 @@ module daq_records
       if (tvalid && beat_q == BeatW'(Beats - 1)) begin
         assert (tdata[0+:TagW] == accept_xnum_q[RecPtrW'(delivered_q)]);
       end
+      if (tvalid && beat_q == BeatW'(3)) begin
+        assert (tdata[29] && tdata[24+:TagW] == accept_xnum_q[RecPtrW'(delivered_q)]);
+      end
       if (beat_q != '0) begin
         assert (head_xnum_q == accept_xnum_q[RecPtrW'(delivered_q)]);
       end
@@ -436,6 +449,7 @@ module daq_records
       // the records that can be held
       assert (!(tvalid && beat_q == '0) || tdata[32+:TagW] == delivered_q[TagW-1:0]);
       assert (!(tvalid && beat_q == BeatW'(Beats - 1)) || tdata[TagW-1:0] == head_xnum_q);
+      assert (!(tvalid && beat_q == BeatW'(3)) || (tdata[29] && tdata[24+:TagW] == head_xnum_q));
 `endif
 
     end
