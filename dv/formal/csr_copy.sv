@@ -40,8 +40,10 @@ module csr_copy
     if (offset >= 12'h084 && offset <= 12'h090) return 32'hFFFF_FFFF;
     if (offset == 12'h0A0) return 32'h0000_FFFF;
     if (offset >= 12'h0C0 && offset <= 12'h13C) return 32'hFFFF_FFFF;
-    if (offset == 12'h140) return 32'h0007_FF7F;
+    if (offset == 12'h140) return 32'h0003_FF7F;
     if (offset == 12'h144) return 32'h0000_FFFF;
+    if (offset == 12'h148) return 32'hDF03_03FF;
+    if (offset == 12'h14C) return 32'hFF03_FF7F;
     if (offset >= 12'h160 && offset <= 12'h16C) return 32'h0000_01FF;
     if (offset == 12'h170) return 32'h0000_FF7F;
     if (offset == 12'h174) return 32'h0000_FFFF;
@@ -63,6 +65,8 @@ module csr_copy
     if (offset >= 12'h0C0 && offset <= 12'h13C) return 32'hFFFF_FFFF;
     if (offset == 12'h140) return 32'h0000_0404;
     if (offset == 12'h144) return 32'h0000_2008;
+    if (offset == 12'h148) return 32'h0200_03FF;
+    if (offset == 12'h14C) return 32'h1000_0808;
     if (offset >= 12'h160 && offset <= 12'h16C) return 32'h0000_01FF;
     if (offset == 12'h170) return 32'h0000_0202;
     if (offset == 12'h174) return 32'd64;
