@@ -119,7 +119,7 @@ constexpr unsigned kPtTop = 952;
 
 bool exact(unsigned pt) { return pt <= kPtTop && decode(encode(pt)) == pt; }
 
-// largest pT with a code of its own at or below cap
+// largest coded pT up to cap
 unsigned exact_below(unsigned cap) {
   unsigned best = 0;
   for (unsigned code = 0; code < 256; ++code)
@@ -132,7 +132,7 @@ unsigned exact_above(unsigned pt) { return decode(encode(pt)); }
 int pick(Gen& g, int lo, int hi) { return lo + static_cast<int>(g.uniform(0, static_cast<unsigned>(hi - lo))); }
 int either_side(Gen& g, int lo, int hi) { return g.chance(0.5) ? pick(g, lo, hi) : -pick(g, lo, hi); }
 
-// two EM towers side by side, the seed holding at least half; every part with a code of its own
+// two coded EM towers, seed first
 bool split_cluster(unsigned et, unsigned& seed, unsigned& side) {
   for (unsigned s = std::min(et, kPtTop); 2 * s >= et; --s)
     if (exact(s) && exact(et - s)) {
@@ -149,7 +149,6 @@ unsigned buildable(unsigned et) {
   return et;
 }
 
-// cluster ET E = seed + side, with nothing else in its 5x5
 void put_cluster(Event& ev, int ring, int col, unsigned et) {
   unsigned s = 0, n = 0;
   split_cluster(et, s, n);
@@ -168,7 +167,6 @@ Track make_track(int eta, int phi, int bin, unsigned quality, unsigned pt) {
   return t;
 }
 
-// a track at an offset from the centre of the cluster at (ring, col)
 Track track_near(int ring, int col, int de, int dp, int bin, unsigned quality, unsigned pt) {
   return make_track(4 * ring + 2 + de, 4 * col + 2 + dp, bin, quality, pt);
 }
@@ -179,7 +177,7 @@ int place(Gen& g, Event& ev, const Track& t) {
   return slot;
 }
 
-// pT values with codes of their own that add up to total exactly
+// coded parts of an exact total
 std::vector<unsigned> split_exact(Gen& g, unsigned total, unsigned cap) {
   std::vector<unsigned> parts;
   while (total) {
@@ -192,7 +190,7 @@ std::vector<unsigned> split_exact(Gen& g, unsigned total, unsigned cap) {
   return parts;
 }
 
-// the same in as few parts as the cap allows
+// fewest coded parts
 std::vector<unsigned> greedy_exact(unsigned total, unsigned cap) {
   std::vector<unsigned> parts;
   while (total) {
@@ -211,7 +209,6 @@ void random_tracks(Gen& g, Event& ev, int count) {
   }
 }
 
-// tracks at random offsets up to reach, any bin, quality and pT
 void tracks_around(Gen& g, Event& ev, int ring, int col, int count, int reach) {
   for (int i = 0; i < count; ++i) {
     Track t = track_near(ring, col, pick(g, -reach, reach), pick(g, -reach, reach), pick(g, 0, 31), g.uniform(0, 3), 0);
@@ -220,7 +217,7 @@ void tracks_around(Gen& g, Event& ev, int ring, int col, int count, int reach) {
   }
 }
 
-// up to four cluster positions in rings 4 to 15, 16 columns apart, now and then on the seam
+// cluster positions 16 columns apart
 std::vector<std::pair<int, int>> positions(Gen& g, int count) {
   static const int seam[4] = {62, 63, 0, 1};
   int first = g.chance(0.25) ? seam[g.uniform(0, 3)] : pick(g, 0, kColumns - 1);
@@ -229,7 +226,7 @@ std::vector<std::pair<int, int>> positions(Gen& g, int count) {
   return at;
 }
 
-// three bins around bin with the centre the largest, of quality from quality_lo up
+// three-bin vertex group
 void vertex_group(Gen& g, Event& ev, int bin, unsigned quality_lo, unsigned side_pt, unsigned centre_pt, int eta) {
   for (int d = -1; d <= 1; ++d) {
     Track t = make_track(eta < 0 ? pick(g, 0, 79) : eta, pick(g, 0, 255), bin + d, g.uniform(quality_lo, 3),
@@ -247,7 +244,7 @@ std::string at_cluster(int ring, int col) {
   return " at ring " + std::to_string(ring) + " column " + std::to_string(col);
 }
 
-// e/gamma entry of a record with the category and isolation computed here
+// record entry with computed cat and iso
 struct EgEntry {
   bool valid = false;
   int ring = 0, col = 0;
@@ -255,7 +252,7 @@ struct EgEntry {
   bool iso = false;
 };
 
-// a cluster placed by a test; cat and iso by construction, indexed [assoc_match][assoc_iso], -1 when not fixed
+// placed cluster, cat and iso by [assoc_match][assoc_iso]
 struct Placed {
   int ring = 0, col = 0;
   unsigned et = 0;
@@ -275,7 +272,7 @@ struct Plan {
   int vertex = kAnyVertex;   // bin by construction
 };
 
-// crossings carrying the tag muon are the ones the menu accepts; their records are checked here
+// the tag muon alone fires the menu, so only tagged crossings are recorded and none is vetoed
 class TrkBench {
  public:
   TrkBench(Env& env, std::vector<std::string> names) : env_(env), names_(std::move(names)), recorded_(names_.size()) {}
@@ -313,13 +310,13 @@ class TrkBench {
     env_.on_record = [this](const RecordBeats& r, uint64_t n) { check(r, n); };
   }
 
-  // crossings decided from here on meet the busy pin that Env::finish raises, and have no record
+  // Env::finish raises busy, so crossings decided after this point have no record
   void finish() {
     closing_ = env_.now();
     env_.finish();
   }
 
-  // fails unless every tagged crossing with trigger-enable was recorded and every kind seen often enough
+  // counts and missing records
   void summary(int min_per_kind) {
     for (size_t k = 0; k < names_.size(); ++k) {
       std::printf("%s: %d records\n", names_[k].c_str(), recorded_[k]);
@@ -417,7 +414,7 @@ class TrkBench {
   int cats_[4] = {};
 };
 
-// new settings through a swap at a marker of random phase; returns the first crossing that uses them
+// swap at a marker of random phase
 uint64_t swap_in(Env& env, TrkBench& bench, const TrkSet& cfg) {
   write_trk(env, cfg);
   env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
@@ -441,8 +438,7 @@ void expect_active(Env& env, const TrkSet& cfg, const std::string& when) {
 
 }  // namespace
 
-// vertex finding on its own: edges of the z range, ties, saturation, the quality cut, and
-// back-to-back crossings with vertices far apart or missing
+// trk_vertex
 void test_trk_vertex(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
@@ -454,7 +450,7 @@ void test_trk_vertex(Env& env) {
                        "two equal largest windows", "second window larger by one", "vtx_pt_max saturation",
                        "vtx_qmin at the cut", "no vertex", "vertex among uncounted tracks", "random tracks"});
   bench.timeline.push_back({0, cfg});
-  // four tagged crossings back to back, then eight without a record
+  // bursts of four tagged crossings
   const int bursts[4][4] = {{at_2, at_28, at_2, at_28},
                             {lone, none, lone, bin_31},
                             {at_0, tie, above, saturation},
@@ -509,7 +505,7 @@ void test_trk_vertex(Env& env) {
       }
       case tie:
       case above: {
-        // the same three bins twice; W peaks at each centre only
+        // equal sums at two centres
         int b = pick(g, 1, 25), c = pick(g, b + 5, 30);
         unsigned pt[3] = {g.uniform(1, 60), g.uniform(1, 60), g.uniform(1, 60)};
         for (int d = 0; d < 3; ++d) add(ev, b - 1 + d, pt[d], counted());
@@ -520,7 +516,7 @@ void test_trk_vertex(Env& env) {
         break;
       }
       case saturation: {
-        // one track above vtx_pt_max against two below it: the pair wins only through the clamp
+        // clamp decides the winner
         int a = pick(g, 1, 30), b = 0;
         do b = pick(g, 1, 30);
         while (std::abs(a - b) < 3);
@@ -538,7 +534,7 @@ void test_trk_vertex(Env& env) {
         break;
       }
       case quality: {
-        // tracks at exactly vtx_qmin against larger ones one below it
+        // vtx_qmin against larger tracks below it
         int a = pick(g, 1, 30), b = 0;
         do b = pick(g, 1, 30);
         while (std::abs(a - b) < 3);
@@ -599,7 +595,7 @@ void test_trk_vertex(Env& env) {
   bench.summary(8);
 }
 
-// association in the matching window and in the isolation set, each on and off through swaps
+// trk_assoc
 void test_trk_assoc(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
@@ -764,7 +760,7 @@ void test_trk_assoc(Env& env) {
   }
 }
 
-// the isolation sum, the best track's share of it, cuts at their edges, and the flag in conditions
+// trk_iso
 void test_trk_iso(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
@@ -800,7 +796,7 @@ void test_trk_iso(Env& env) {
   auto iso_sum = [&](Event& ev, const Placed& c, unsigned total) {
     for (unsigned pt : split_exact(g, total, kPtTop)) place(g, ev, iso_only(c, top, pt));
   };
-  // best matched track outside the isolation set, by position or, when the cuts allow, by quality
+  // best track outside the set
   auto outsider = [&](const Placed& c, unsigned pt) {
     if (cfg.qmin < cfg.iso_qmin && g.chance(0.5)) return both(c, g.uniform(cfg.qmin, cfg.iso_qmin - 1), pt);
     return match_only(c, top, pt);
@@ -814,7 +810,7 @@ void test_trk_iso(Env& env) {
     bench.tag(ev);
     Plan p;
     p.kind = static_cast<int>((n / 3) % kinds);
-    // every other random crossing has no e/gamma at all, so that the conditions without bit 3 are false there
+    // no e/gamma in every other random crossing
     int clusters = p.kind != menus ? 2 : (n / 3 / kinds) % 2 ? static_cast<int>(g.uniform(1, 4)) : 0;
     auto at = positions(g, clusters);
     auto cluster = [&](int i, unsigned et, const std::string& what) {
@@ -829,14 +825,13 @@ void test_trk_iso(Env& env) {
     switch (p.kind) {
       case best_in:
       case tie: {
-        // S = R fits under the cut, R + p does not
+        // S = R passes, R + p fails
         Placed c = cluster(0, buildable(g.uniform(40, 600)), p.kind == tie ? "tie" : "best track inside");
         unsigned limit = cfg.iso_frac * c.et / 64;
         unsigned rest = limit - g.uniform(0, std::min(limit, 5u));
         unsigned pt = exact_above(g.uniform(std::max(20u, c.et / 2), std::min(kPtTop, 2 * c.et)));
         iso_sum(ev, c, rest);
         if (p.kind == tie) {
-          // the track of the set sits at the lower index or the higher one, at random
           int first = g.free_track_slot(ev);
           ev.tracks[first].valid = true;
           int second = g.free_track_slot(ev);
@@ -852,7 +847,7 @@ void test_trk_iso(Env& env) {
         break;
       }
       case best_out: {
-        // S = R is over the cut, R - p would not be
+        // S = R fails, R - p passes
         Placed c = cluster(0, buildable(g.uniform(40, 600)), "best track outside");
         unsigned rest = cfg.iso_frac * c.et / 64 + g.uniform(1, 5);
         iso_sum(ev, c, rest);
@@ -863,8 +858,8 @@ void test_trk_iso(Env& env) {
       }
       case eighty: {
         if ((n / 3 / kinds) % 2 == 0) {
-          // 79 tracks in the set summing just over 65536, the best one outside it: a sum kept in 15 or
-          // 16 bits would wrap to k and pass the cut
+          // 79 tracks of the set sum to 65536 + k and the best track is outside it, so a sum
+          // kept in 15 or 16 bits would wrap to k and pass the cut
           unsigned k = g.uniform(20, 100);
           Placed c = cluster(0, buildable(std::max(40u, (64 * k + cfg.iso_frac - 1) / cfg.iso_frac)),
                              "79 tracks over 65536 in the set");
@@ -908,7 +903,7 @@ void test_trk_iso(Env& env) {
         break;
       }
       case frac_edge: {
-        // E = 64 j makes 64 S == iso_frac * E reachable; the second cluster has S one above it
+        // E = 64 j, so 64 S can equal iso_frac E
         for (int i = 0; i < 2; ++i) {
           unsigned j = g.uniform(1, 14);
           Placed c = cluster(i, 64 * j, i ? "64 S one above iso_frac E" : "64 S equal to iso_frac E");
@@ -930,7 +925,7 @@ void test_trk_iso(Env& env) {
     bench.plans[n] = p;
   };
 
-  // conditions 1 to 8 drive algorithms 1 to 8, unmasked, so the record's prescale-free bits show them
+  // algorithms 1 to 8 stay masked and show in the bits before prescale
   struct Cond {
     int index;
     std::string name;
@@ -1019,8 +1014,7 @@ void test_trk_iso(Env& env) {
   env.expect(pair_bit_mattered >= 5, 0, "records where selection bit 3 turned a pair false", 5, pair_bit_mattered);
 }
 
-// association switched on and off at markers of random phase, with the crossing before each marker's
-// and the marker's own holding a cluster whose category and isolation both follow the switch
+// trk_swap
 void test_trk_swap(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
@@ -1058,7 +1052,7 @@ void test_trk_swap(Env& env) {
       };
       place(g, ev, inside(v + pick(g, -dz, dz), exact_above(c.et)));
       place(g, ev, inside(v + (g.chance(0.5) ? dz + 1 : -dz - 1), exact_above(2 * c.et + g.uniform(10, 100))));
-      // association on: the good track is best and alone in the set; off: the pile-up track wins
+      // category 1 and isolated with association, 2 and not isolated without
       c.cat[0][0] = 2;
       c.cat[1][1] = 1;
       c.iso[0][0] = 0;
@@ -1101,7 +1095,7 @@ void test_trk_swap(Env& env) {
   }
   env.run_crossings(30);
 
-  // every writable bit of the track registers
+  // writable bits
   const std::pair<uint32_t, uint32_t> ones[] = {
       {EUL_BANK_TRK_WINDOW, 0x0003FF7Fu}, {EUL_BANK_TRK_VTX, 0xDF0303FFu}, {EUL_BANK_TRK_ISO, 0xFF03FF7Fu}};
   for (auto [off, want] : ones) {

@@ -9,7 +9,7 @@ namespace tb {
 
 using Tracks = std::array<Track, kTracks>;
 
-// track settings of one bank, reset values unless changed
+// track registers of one bank
 struct TrkSet {
   unsigned deta = 4, dphi = 4, qmin = 0;
   unsigned ratio_lo = 8, ratio_hi = 32;
@@ -44,7 +44,6 @@ bool in_isolation_set(const Track& track, int ring, int col, const ZVertex& vert
 ClusterMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const ZVertex& vertex,
                          const TrkSet& cfg);
 
-// the four track registers, in the shadow bank
 void write_trk(Env& env, const TrkSet& cfg);
 
 void test_trk_vertex(Env& env);
