@@ -468,14 +468,14 @@ void test_trk_vertex(Env& env) {
   };
 
   env.generator = [&](Event& ev, uint64_t n) {
-    if (n % 12 >= 4) {
+    if (n % 16 >= 4) {
       random_tracks(g, ev, static_cast<int>(g.uniform(0, 80)));
       clusters(ev, static_cast<int>(g.uniform(0, 2)));
       return;
     }
     bench.tag(ev);
     Plan p;
-    p.kind = bursts[(n / 12) % 4][n % 12];
+    p.kind = bursts[(n / 16) % 4][n % 16];
     switch (p.kind) {
       case at_2:
       case at_28: {
@@ -589,7 +589,7 @@ void test_trk_vertex(Env& env) {
     write_trk(env, cfg);
     bench.menu();
   });
-  env.run_crossings(480);
+  env.run_crossings(640);
   bench.finish();
   std::printf("vtx_pt_max %u, vtx_qmin %u\n", cfg.vtx_pt_max, cfg.vtx_qmin);
   bench.summary(8);
@@ -625,13 +625,13 @@ void test_trk_assoc(Env& env) {
   };
 
   env.generator = [&](Event& ev, uint64_t n) {
-    if (n % 3) {
+    if (n % 4) {
       random_tracks(g, ev, static_cast<int>(g.uniform(0, 60)));
       return;
     }
     bench.tag(ev);
     Plan p;
-    p.kind = static_cast<int>((n / 3) % kinds);
+    p.kind = static_cast<int>((n / 4) % kinds);
     int v = pick(g, dz + 1, 30 - dz);
     if (p.kind != no_vertex) {
       vertex_group(g, ev, v, 1, 100, 300, 79);
@@ -743,7 +743,7 @@ void test_trk_assoc(Env& env) {
       env.run_to(env.grid(from) + 160);
       expect_active(env, cfg, "after the swap");
     }
-    env.run_crossings(120);
+    env.run_crossings(140);
   }
   bench.finish();
   std::printf("vtx_dz %u, windows %u/%u and %u/%u, iso_frac %u\n", cfg.vtx_dz, cfg.deta, cfg.dphi, cfg.iso_deta,
@@ -803,15 +803,15 @@ void test_trk_iso(Env& env) {
   };
 
   env.generator = [&](Event& ev, uint64_t n) {
-    if (n % 3) {
+    if (n % 4) {
       random_tracks(g, ev, static_cast<int>(g.uniform(0, 60)));
       return;
     }
     bench.tag(ev);
     Plan p;
-    p.kind = static_cast<int>((n / 3) % kinds);
+    p.kind = static_cast<int>((n / 4) % kinds);
     // no e/gamma in every other random crossing
-    int clusters = p.kind != menus ? 2 : (n / 3 / kinds) % 2 ? static_cast<int>(g.uniform(1, 4)) : 0;
+    int clusters = p.kind != menus ? 2 : (n / 4 / kinds) % 2 ? static_cast<int>(g.uniform(1, 4)) : 0;
     auto at = positions(g, clusters);
     auto cluster = [&](int i, unsigned et, const std::string& what) {
       Placed c;
@@ -857,7 +857,7 @@ void test_trk_iso(Env& env) {
         break;
       }
       case eighty: {
-        if ((n / 3 / kinds) % 2 == 0) {
+        if ((n / 4 / kinds) % 2 == 0) {
           // 79 tracks of the set sum to 65536 + k and the best track is outside it, so a sum
           // kept in 15 or 16 bits would wrap to k and pass the cut
           unsigned k = g.uniform(20, 100);
@@ -998,7 +998,7 @@ void test_trk_iso(Env& env) {
     env.write_cond(8, cond_pair(eg_any, any_muon, PairWindows{}));
     for (int a = 1; a <= 8; ++a) env.write_algo(a, {a, a, a, a}, 127, kFirstOnly, 256);
   });
-  env.run_crossings(480);
+  env.run_crossings(560);
   bench.finish();
   std::printf("windows %u/%u and %u/%u, qmin %u, iso_qmin %u, iso_frac %u\n", cfg.deta, cfg.dphi, cfg.iso_deta,
               cfg.iso_dphi, cfg.qmin, cfg.iso_qmin, cfg.iso_frac);
