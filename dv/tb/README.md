@@ -245,9 +245,8 @@ lane that takes no part are dropped. A muon is placed in every crossing to be
 recorded and is the only object of the accepting condition, so these
 crossings are accepted. They are at least four crossings apart, or four in a
 row followed by twelve without, so no accept meets six held records while a
-record leaves within 40 cycles (the design takes about 35 with `tready`
-high, the model stand-in 28). The crossings between them carry
-random tracks and are compared with the model only. Clusters are built from
+record leaves within 40 cycles. The crossings between them carry random
+tracks and are compared with the model only. Clusters are built from
 two EM towers with exact codes, so their ET is known when the tracks are
 placed, and each case also checks the vertex, category and isolation that its
 construction implies. `trk_iso` evaluates its conditions from the same
