@@ -24,6 +24,8 @@ BankCfg::BankCfg() {
   }
   regs[EUL_BANK_TRK_WINDOW / 4] = EUL_RST_TRK_WINDOW;
   regs[EUL_BANK_TRK_RATIO / 4] = EUL_RST_TRK_RATIO;
+  regs[EUL_BANK_TRK_VTX / 4] = EUL_RST_TRK_VTX;
+  regs[EUL_BANK_TRK_ISO / 4] = EUL_RST_TRK_ISO;
   for (unsigned t = 0; t < EUL_NUM_MUO_PT_THR; ++t) regs[EUL_BANK_MUO_PT_THR(t) / 4] = EUL_RST_MUO_PT_THR;
   regs[EUL_BANK_MUO_DUP / 4] = EUL_RST_MUO_DUP;
   regs[EUL_BANK_MUO_ISO_THR / 4] = EUL_RST_MUO_ISO_THR;
@@ -68,6 +70,26 @@ unsigned BankCfg::rule_window(int rule) const {
 }
 unsigned BankCfg::rule_count(int rule) const {
   return (reg(EUL_BANK_TCS_RULE(rule)) & EUL_TCS_RULE_COUNT_MASK) >> EUL_TCS_RULE_COUNT_SHIFT;
+}
+
+TrackSettings BankCfg::trk() const {
+  auto get = [&](uint32_t offset, uint32_t mask, unsigned shift) { return (reg(offset) & mask) >> shift; };
+  TrackSettings c;
+  c.deta = get(EUL_BANK_TRK_WINDOW, EUL_TRK_WINDOW_DETA_MASK, EUL_TRK_WINDOW_DETA_SHIFT);
+  c.dphi = get(EUL_BANK_TRK_WINDOW, EUL_TRK_WINDOW_DPHI_MASK, EUL_TRK_WINDOW_DPHI_SHIFT);
+  c.qmin = get(EUL_BANK_TRK_WINDOW, EUL_TRK_WINDOW_QMIN_MASK, EUL_TRK_WINDOW_QMIN_SHIFT);
+  c.ratio_lo = get(EUL_BANK_TRK_RATIO, EUL_TRK_RATIO_LO_MASK, EUL_TRK_RATIO_LO_SHIFT);
+  c.ratio_hi = get(EUL_BANK_TRK_RATIO, EUL_TRK_RATIO_HI_MASK, EUL_TRK_RATIO_HI_SHIFT);
+  c.vtx_pt_max = get(EUL_BANK_TRK_VTX, EUL_TRK_VTX_PT_MAX_MASK, EUL_TRK_VTX_PT_MAX_SHIFT);
+  c.vtx_qmin = get(EUL_BANK_TRK_VTX, EUL_TRK_VTX_QMIN_MASK, EUL_TRK_VTX_QMIN_SHIFT);
+  c.vtx_dz = get(EUL_BANK_TRK_VTX, EUL_TRK_VTX_DZ_MASK, EUL_TRK_VTX_DZ_SHIFT);
+  c.assoc_match = (reg(EUL_BANK_TRK_VTX) & EUL_TRK_VTX_ASSOC_MATCH) != 0;
+  c.assoc_iso = (reg(EUL_BANK_TRK_VTX) & EUL_TRK_VTX_ASSOC_ISO) != 0;
+  c.iso_deta = get(EUL_BANK_TRK_ISO, EUL_TRK_ISO_DETA_MASK, EUL_TRK_ISO_DETA_SHIFT);
+  c.iso_dphi = get(EUL_BANK_TRK_ISO, EUL_TRK_ISO_DPHI_MASK, EUL_TRK_ISO_DPHI_SHIFT);
+  c.iso_qmin = get(EUL_BANK_TRK_ISO, EUL_TRK_ISO_QMIN_MASK, EUL_TRK_ISO_QMIN_SHIFT);
+  c.iso_frac = get(EUL_BANK_TRK_ISO, EUL_TRK_ISO_FRAC_MASK, EUL_TRK_ISO_FRAC_SHIFT);
+  return c;
 }
 
 Towers make_towers(const Event& event, const BankCfg& cfg, const std::array<bool, kCalLanes>& column_on) {
@@ -234,11 +256,11 @@ Tracks tracks_seen(const Event& event, const std::bitset<kLanes>& taking_part) {
   return tracks;
 }
 
-Vertex primary_vertex(const Tracks& tracks, const TrkCfg& cfg) {
+ZVertex find_vertex(const Tracks& tracks, const TrackSettings& cfg) {
   std::array<uint64_t, 34> h{};   // bins -1 to 32
   for (const Track& t : tracks)
     if (t.valid && t.quality >= cfg.vtx_qmin) h[t.bin() + 1] += std::min(t.pt(), cfg.vtx_pt_max);
-  Vertex v;
+  ZVertex v;
   uint64_t best = 0;
   for (unsigned m = 0; m < 32; ++m) {
     uint64_t w = h[m] + h[m + 1] + h[m + 2];
@@ -248,24 +270,28 @@ Vertex primary_vertex(const Tracks& tracks, const TrkCfg& cfg) {
   return v;
 }
 
-bool associated(const Track& t, const Vertex& v, const TrkCfg& cfg) {
+bool is_associated(const Track& t, const ZVertex& v, const TrackSettings& cfg) {
   return v.found && static_cast<unsigned>(std::abs(static_cast<int>(t.bin()) - static_cast<int>(v.bin))) <= cfg.vtx_dz;
 }
 
-unsigned phi_distance(unsigned phi, unsigned centre) {
+namespace {
+
+unsigned phi_gap(unsigned phi, unsigned centre) {
   unsigned up = (phi - centre) & 0xFFu, down = (centre - phi) & 0xFFu;
   return std::min(up, down);
 }
 
-TrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks& tracks, const Vertex& vertex,
-                        const TrkCfg& cfg) {
-  TrackMatch m;
+}  // namespace
+
+EgTrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks& tracks, const ZVertex& vertex,
+                        const TrackSettings& cfg) {
+  EgTrackMatch m;
   if (!valid) return m;
   const int eta_c = 4 * ring + 2;
   const unsigned phi_c = 4u * static_cast<unsigned>(col) + 2;
   auto near = [&](const Track& t, unsigned deta, unsigned dphi) {
     return static_cast<unsigned>(std::abs(static_cast<int>(t.eta) - eta_c)) <= deta &&
-           phi_distance(t.phi, phi_c) <= dphi;
+           phi_gap(t.phi, phi_c) <= dphi;
   };
 
   std::array<bool, kTracks> in_iso{};
@@ -273,7 +299,7 @@ TrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks
   for (int i = 0; i < kTracks; ++i) {
     const Track& t = tracks[i];
     in_iso[i] = t.valid && t.quality >= cfg.iso_qmin && near(t, cfg.iso_deta, cfg.iso_dphi) &&
-                (!cfg.assoc_iso || associated(t, vertex, cfg));
+                (!cfg.assoc_iso || is_associated(t, vertex, cfg));
     if (in_iso[i]) total += t.pt();
   }
 
@@ -281,7 +307,7 @@ TrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks
   for (int i = 0; i < kTracks; ++i) {
     const Track& t = tracks[i];
     if (!t.valid || t.quality < cfg.qmin || !near(t, cfg.deta, cfg.dphi)) continue;
-    if (cfg.assoc_match && !associated(t, vertex, cfg)) continue;
+    if (cfg.assoc_match && !is_associated(t, vertex, cfg)) continue;
     if (m.best < 0 || t.pt() > tracks[m.best].pt() || (t.pt() == tracks[m.best].pt() && in_iso[i] && !in_iso[m.best]))
       m.best = i;
   }

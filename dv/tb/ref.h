@@ -11,7 +11,7 @@
 namespace tb {
 
 // track settings of one bank, reset values by default
-struct TrkCfg {
+struct TrackSettings {
   unsigned deta = 4, dphi = 4, qmin = 0, ratio_lo = 8, ratio_hi = 32;
   unsigned vtx_pt_max = 1023, vtx_qmin = 0, vtx_dz = 2;
   bool assoc_match = false, assoc_iso = false;
@@ -43,6 +43,7 @@ struct BankCfg {
   unsigned density(int bin) const;
   unsigned rule_window(int rule) const;
   unsigned rule_count(int rule) const;
+  TrackSettings trk() const;
 };
 
 struct Towers {
@@ -79,12 +80,12 @@ std::vector<TauObject> brute_taus(const Towers& towers, const BankCfg& cfg);
 
 using Tracks = std::array<Track, kTracks>;
 
-struct Vertex {
+struct ZVertex {
   bool found = false;
   unsigned bin = 0;
 };
 
-struct TrackMatch {
+struct EgTrackMatch {
   unsigned cat = 0;
   bool trk_iso = false;
   int best = -1;           // index of the best matched track
@@ -93,12 +94,11 @@ struct TrackMatch {
 
 // tracks as the block reads them: a track lane that takes no part reads as invalid words
 Tracks tracks_seen(const Event& event, const std::bitset<kLanes>& taking_part);
-Vertex primary_vertex(const Tracks& tracks, const TrkCfg& cfg);
-bool associated(const Track& track, const Vertex& vertex, const TrkCfg& cfg);
-unsigned phi_distance(unsigned phi, unsigned centre);
+ZVertex find_vertex(const Tracks& tracks, const TrackSettings& cfg);
+bool is_associated(const Track& track, const ZVertex& vertex, const TrackSettings& cfg);
 // one entry of the sorted e/gamma list against the tracks of its crossing
-TrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks& tracks, const Vertex& vertex,
-                        const TrkCfg& cfg);
+EgTrackMatch match_tracks(bool valid, int ring, int col, unsigned et, const Tracks& tracks, const ZVertex& vertex,
+                        const TrackSettings& cfg);
 
 // sums in double precision for the tolerance check
 struct ExactSums {

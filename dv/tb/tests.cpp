@@ -1002,7 +1002,7 @@ void test_reset(Env& env) {
       }
     }
   }
-  env.expect(bank_regs == 2 * 77, 0, "bank registers that answered", 2 * 77, bank_regs);
+  env.expect(bank_regs == 2 * 79, 0, "bank registers that answered", 2 * 79, bank_regs);
   std::vector<uint32_t> unmapped = {0x005C, 0x0060, 0x0230, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
                                     0x4140, 0x5200, 0x7400, 0x8200, 0xFFFC};
   for (uint32_t a : unmapped) {
@@ -1127,6 +1127,7 @@ void test_pair_menus(Env& env);
 void test_swap_window(Env& env);
 void test_trig_en_rise(Env& env);
 void test_trk_window_edges(Env& env);
+void test_trk_vertex_iso(Env& env);
 void test_csr_lane_words(Env& env);
 void test_rule_swap(Env& env);
 void test_trk_vertex(Env& env);
@@ -1165,6 +1166,7 @@ const std::vector<TestCase>& tests() {
       {"cover_rules", test_cover_rules},
       {"cover_tracks_window", test_cover_tracks_window},
       {"trk_window_edges", test_trk_window_edges},
+      {"trk_vertex_iso", test_trk_vertex_iso},
       {"csr_lane_words", test_csr_lane_words},
       {"rule_swap", test_rule_swap},
       {"tau_showers", test_tau_showers},

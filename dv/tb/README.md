@@ -85,15 +85,16 @@ no wait state.
 | File | Contents |
 | --- | --- |
 | `lanes.cpp` | frame builder: start flag, crossing number, CRC-16-CCITT, fault injection |
-| `gen.cpp` | seeded generators of showers, jets, tau showers, pile-up, tracks and muons, and the tau truth of an event |
+| `gen.cpp` | seeded generators of showers, jets, tau showers, pile-up, tracks, primary and pile-up vertices and muons, and the tau truth of an event |
 | `stim.cpp` | condition words (count, sum and pair), random menus, mixed traffic, standard thresholds |
 | `link.cpp` | harness lane lock, masks, link readiness and lanes taking part, from the driven words |
-| `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds, jets and taus |
+| `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds, jets and taus, the primary vertex, track association, matching and track isolation |
 | `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
 | `tests.cpp` | the named tests and the test table |
 | `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window and tau registers, the rise of trigger-enable |
 | `tests_tau.cpp` | tau showers, corner cases and tau conditions against the generator's truth |
 | `tests_trk.cpp` | vertex, association and track isolation against the harness's own calculation from the generated tracks |
+| `tests_vertex.cpp` | primary and pile-up vertices, track isolation and e/gamma conditions with selection bit 3 |
 | `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
@@ -185,7 +186,8 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `swap_window` | shadow writes, table accesses and `STATUS` reads every few cycles through the swap copy window |
 | `trig_en_rise` | start-up with every largest skew from 0 to 12, a lane switched off or not, then a resync and a marker; fails unless the harness decided at least two rises of trigger-enable per start-up |
 | `cover_pileup_clamp`, `cover_phase_marks`, `cover_swap_busy`, `cover_rules`, `cover_tracks_window` | jet pile-up bin at its clamp, all ten bad-phase marks of a lane, a swap at a marker with six records held, each trigger rule vetoing, all 80 tracks in one cluster's window |
-| `trk_window_edges` | tracks on the last position inside and the first outside each bound of the track window and on the quality limit |
+| `trk_window_edges` | tracks on the last position inside and the first outside each bound of the track window, on the quality limit and, with association on, on the z distance from the vertex; random `TRK_VTX` and `TRK_ISO` |
+| `trk_vertex_iso` | electrons and photons among primary and pile-up vertices, pile-up tracks in their windows, random `TRK_*` settings in both banks, e/gamma count and pair conditions with and without selection bit 3 |
 | `csr_lane_words` | lane lock, error and mask words read after a fault on one lane of each word |
 | `rule_swap` | the window and count of rule 0 changed at every swap while every crossing asks for an accept |
 | `tau_showers` | tau showers of one or two super-towers, isolated or not, over 10% pile-up, a third of them in rows 0 and 9 or at the seam |
@@ -216,7 +218,7 @@ rule of the specification and applies the cuts and windows. Its CH and CS
 tables come from power series in long double, apart from the model's, and
 every M2 it forms is also checked against double precision within
 `E1 * E2 / 512 + 1`. The test places no tracks, so every e/gamma candidate is
-of category 0, and it keeps its muons off neighbouring lanes, so no
+of category 0 and track-isolated, and it keeps its muons off neighbouring lanes, so no
 duplicate is removed. It fails unless every condition was true and false in
 at least five crossings and every window edge and the value one outside it
 were placed (delta-eta and delta-phi of e/gamma pairs move in steps of four
@@ -253,3 +255,28 @@ beat 1. A test fails when a crossing with the muon and trigger-enable high
 has no record, unless its decision falls after `Env::finish` raises the busy
 pin, when a track lane takes no part, or when a case was recorded fewer times
 than its minimum.
+
+`trk_vertex_iso` and `trk_window_edges` compare the model's vertex,
+categories and track-isolation flags with the reference of `ref.cpp`, which
+reads the tracks of the lanes taking part and the settings of the crossing's
+bank from the harness copy. `trk_vertex_iso` does so for every crossing and
+every list entry, and evaluates its e/gamma conditions from the model's
+sorted lists with the reference's categories and flags. A
+seventh of its crossings carry no tracks, so no vertex is found there. The
+others hold a primary vertex in nine of ten crossings, up to five pile-up
+vertices with softer tracks, and soft tracks of any vertex within 4 to 16
+quarter units of each shower. Most electron tracks lie within one bin of the
+primary vertex. Before each of four swaps the shadow bank takes a fresh draw of
+`TRK_WINDOW`, `TRK_RATIO`, `TRK_VTX` and `TRK_ISO`, so the two banks differ. The
+test fails unless the model found a vertex in at least 30 crossings and none
+in at least 30, at least 50 valid entries were track-isolated and 50 were
+not, each bank served 100 crossings, and every condition except the one with
+bit 3 and no category bit was true and false in at least five crossings. That
+condition must never be true.
+
+In `trk_window_edges` with `assoc_match` set, a second track 40 quarter rings
+from the photon sets the vertex, and the z0 of the probe track is chosen
+among those that leave it associated, or, for the z bound, at exactly
+`vtx_dz` or `vtx_dz + 1` bins from the vertex that results. `vtx_pt_max` is
+drawn above 0 there, so the anchor always makes a vertex. The test fails
+unless every bound in use was placed in at least 20 crossings checked.
