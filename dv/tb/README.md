@@ -273,6 +273,10 @@ in at least 30, at least 50 valid entries were track-isolated and 50 were
 not, each bank served 100 crossings, and every condition except the one with
 bit 3 and no category bit was true and false in at least five crossings. That
 condition must never be true.
+Random traffic seldom puts an entry exactly at `64 * S = iso_frac * E`, so
+`trk_vertex_iso` does not test the equality of the isolation compare. With
+the harness reference changed to a strict compare, it still passed. The
+equality is placed by `trk_iso`.
 
 In `trk_window_edges` with `assoc_match` set, a second track 40 quarter rings
 from the photon sets the vertex, and the z0 of the probe track is chosen
