@@ -1,4 +1,5 @@
 #include <array>
+#include <cstdio>
 #include <cstdlib>
 #include <iterator>
 #include <map>
@@ -23,7 +24,8 @@ void test_trk_window_edges(Env& env) {
   const unsigned vtx_pt_max = g.chance(0.5) ? g.uniform(1, 100) : g.uniform(101, 1023);
   const unsigned vtx_qmin = g.uniform(0, 3);
   const unsigned vtx_dz = g.uniform(0, 8);
-  const bool assoc_match = g.chance(0.5), assoc_iso = g.chance(0.5);
+  // association for matching on odd seeds, so that the list runs both
+  const bool assoc_match = env.opt.seed % 2 == 1, assoc_iso = g.chance(0.5);
   const uint32_t vtx_reg = ((vtx_pt_max << EUL_TRK_VTX_PT_MAX_SHIFT) & EUL_TRK_VTX_PT_MAX_MASK) |
                            ((vtx_qmin << EUL_TRK_VTX_QMIN_SHIFT) & EUL_TRK_VTX_QMIN_MASK) |
                            ((vtx_dz << EUL_TRK_VTX_DZ_SHIFT) & EUL_TRK_VTX_DZ_MASK) |
@@ -32,6 +34,7 @@ void test_trk_window_edges(Env& env) {
                            ((g.uniform(0, 16) << EUL_TRK_ISO_DPHI_SHIFT) & EUL_TRK_ISO_DPHI_MASK) |
                            ((g.uniform(0, 3) << EUL_TRK_ISO_QMIN_SHIFT) & EUL_TRK_ISO_QMIN_MASK) |
                            ((g.uniform(0, 255) << EUL_TRK_ISO_FRAC_SHIFT) & EUL_TRK_ISO_FRAC_MASK);
+  std::printf("deta %u, dphi %u, qmin %u, TRK_VTX 0x%08x, TRK_ISO 0x%08x\n", deta, dphi, qmin, vtx_reg, iso_reg);
   struct Placed {
     int ring = 0, col = 0;
     bool inside = false;

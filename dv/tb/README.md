@@ -278,7 +278,8 @@ Random traffic seldom puts an entry exactly at `64 * S = iso_frac * E`, so
 the harness reference changed to a strict compare, it still passed. The
 equality is placed by `trk_iso`.
 
-In `trk_window_edges` with `assoc_match` set, a second track 40 quarter rings
+`trk_window_edges` sets `assoc_match` on odd seeds and clears it on even
+ones. With `assoc_match` set, a second track 40 quarter rings
 from the photon sets the vertex, and the z0 of the probe track is chosen
 among those that leave it associated, or, for the z bound, at exactly
 `vtx_dz` or `vtx_dz + 1` bins from the vertex that results. `vtx_pt_max` is
