@@ -38,11 +38,11 @@ unsigned phi_gap(unsigned a, unsigned b) {
   return std::min(up, down);
 }
 
-ZVertex primary_vertex(const Tracks& tracks, const TrkSet& cfg) {
+XingVertex primary_vertex(const Tracks& tracks, const TrkSet& cfg) {
   uint64_t h[34] = {};
   for (const Track& t : tracks)
     if (t.valid && t.quality >= cfg.vtx_qmin) h[t.bin() + 1] += std::min(t.pt(), cfg.vtx_pt_max);
-  ZVertex v;
+  XingVertex v;
   uint64_t largest = 0;
   for (unsigned m = 0; m < 32; ++m) {
     uint64_t w = h[m] + h[m + 1] + h[m + 2];
@@ -56,7 +56,7 @@ ZVertex primary_vertex(const Tracks& tracks, const TrkSet& cfg) {
   return v;
 }
 
-bool associated(const Track& t, const ZVertex& v, const TrkSet& cfg) {
+bool associated(const Track& t, const XingVertex& v, const TrkSet& cfg) {
   int d = static_cast<int>(t.bin()) - static_cast<int>(v.bin);
   return v.found && std::abs(d) <= static_cast<int>(cfg.vtx_dz);
 }
@@ -70,17 +70,17 @@ bool near_centre(const Track& t, int ring, int col, unsigned deta, unsigned dphi
 
 }  // namespace
 
-bool in_match_window(const Track& t, int ring, int col, const ZVertex& v, const TrkSet& cfg) {
+bool in_match_window(const Track& t, int ring, int col, const XingVertex& v, const TrkSet& cfg) {
   return t.valid && t.quality >= cfg.qmin && near_centre(t, ring, col, cfg.deta, cfg.dphi) &&
          (!cfg.assoc_match || associated(t, v, cfg));
 }
 
-bool in_isolation_set(const Track& t, int ring, int col, const ZVertex& v, const TrkSet& cfg) {
+bool in_isolation_set(const Track& t, int ring, int col, const XingVertex& v, const TrkSet& cfg) {
   return t.valid && t.quality >= cfg.iso_qmin && near_centre(t, ring, col, cfg.iso_deta, cfg.iso_dphi) &&
          (!cfg.assoc_iso || associated(t, v, cfg));
 }
 
-ClusterMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const ZVertex& v, const TrkSet& cfg) {
+ClusterMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const XingVertex& v, const TrkSet& cfg) {
   ClusterMatch m;
   unsigned best_pt = 0;
   bool best_iso = false;
@@ -349,7 +349,7 @@ class TrkBench {
     for (int i = 0; i < kTracks; ++i)
       if (!((lanes->second >> (i / 10)) & 1u)) tracks[i].valid = false;
     const TrkSet& cfg = cfg_at(n);
-    ZVertex v = primary_vertex(tracks, cfg);
+    XingVertex v = primary_vertex(tracks, cfg);
     bool found = (r[3] >> 29) & 1u;
     unsigned bin = (r[3] >> 24) & 31u;
     env_.expect(found == v.found, n, "record vertex found", v.found, found);
@@ -524,7 +524,7 @@ void test_trk_vertex(Env& env) {
         p.vertex = b - 1;
         TrkSet open = cfg;
         open.vtx_pt_max = 1023;
-        ZVertex raw = primary_vertex(ev.tracks, open);
+        XingVertex raw = primary_vertex(ev.tracks, open);
         env.expect(raw.found && static_cast<int>(raw.bin) == a - 1, n, "saturation case without the clamp", a - 1,
                    raw.bin);
         break;
@@ -544,7 +544,7 @@ void test_trk_vertex(Env& env) {
         p.vertex = a - 1;
         TrkSet lower = cfg;
         lower.vtx_qmin = q - 1;
-        ZVertex wider = primary_vertex(ev.tracks, lower);
+        XingVertex wider = primary_vertex(ev.tracks, lower);
         env.expect(wider.found && static_cast<int>(wider.bin) == b - 1, n, "quality case one below the cut", b - 1,
                    wider.bin);
         break;

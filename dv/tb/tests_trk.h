@@ -23,7 +23,7 @@ struct TrkSet {
   uint32_t iso_word() const;
 };
 
-struct ZVertex {
+struct XingVertex {
   bool found = false;
   unsigned bin = 0;
 };
@@ -37,11 +37,11 @@ struct ClusterMatch {
 };
 
 unsigned phi_gap(unsigned a, unsigned b);
-ZVertex primary_vertex(const Tracks& tracks, const TrkSet& cfg);
-bool associated(const Track& track, const ZVertex& vertex, const TrkSet& cfg);
-bool in_match_window(const Track& track, int ring, int col, const ZVertex& vertex, const TrkSet& cfg);
-bool in_isolation_set(const Track& track, int ring, int col, const ZVertex& vertex, const TrkSet& cfg);
-ClusterMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const ZVertex& vertex,
+XingVertex primary_vertex(const Tracks& tracks, const TrkSet& cfg);
+bool associated(const Track& track, const XingVertex& vertex, const TrkSet& cfg);
+bool in_match_window(const Track& track, int ring, int col, const XingVertex& vertex, const TrkSet& cfg);
+bool in_isolation_set(const Track& track, int ring, int col, const XingVertex& vertex, const TrkSet& cfg);
+ClusterMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const XingVertex& vertex,
                          const TrkSet& cfg);
 
 // the four track registers, in the shadow bank
