@@ -186,19 +186,36 @@ module eul_trk
     end
   end
 
-  // window sums over bins m-1, m and m+1
+  // Window sums over bins m-1, m and m+1. Each pair of lanes is added once and
+  // the pair sum or one of its weights is selected per window, which halves the
+  // adder behind every window.
   zsum_t [NumZBins-1:0] zwin_q;
   zsum_t [NumZBins-1:0] zrow_sum;
   logic zwin_done_q;
   slot_t zwin_slot_q;
 
+  logic [NumTrkLanes/2-1:0][TrkPtW:0] zpair_sum;
+
   always_comb begin
+    for (int p = 0; p < NumTrkLanes / 2; p++) begin
+      zpair_sum[p] = {1'b0, zrow_weight_q[2*p]} + {1'b0, zrow_weight_q[2*p+1]};
+    end
     for (int m = 0; m < NumZBins; m++) begin
       zrow_sum[m] = '0;
-      for (int i = 0; i < NumTrkLanes; i++) begin
-        if ({1'b0, zrow_bin_q[i]} + 6'd1 >= 6'(m) && {1'b0, zrow_bin_q[i]} <= 6'(m + 1)) begin
-          zrow_sum[m] += zsum_t'(zrow_weight_q[i]);
+      for (int p = 0; p < NumTrkLanes / 2; p++) begin
+        logic [1:0] near;
+        logic [TrkPtW:0] term;
+        for (int k = 0; k < 2; k++) begin
+          near[k] = {1'b0, zrow_bin_q[2*p+k]} + 6'd1 >= 6'(m) &&
+              {1'b0, zrow_bin_q[2*p+k]} <= 6'(m + 1);
         end
+        case (near)
+          2'b01:   term = {1'b0, zrow_weight_q[2*p]};
+          2'b10:   term = {1'b0, zrow_weight_q[2*p+1]};
+          2'b11:   term = zpair_sum[p];
+          default: term = '0;
+        endcase
+        zrow_sum[m] += zsum_t'(term);
       end
     end
   end
@@ -505,8 +522,16 @@ module eul_trk
     end
   end
 
-  // isolation sums, taken by the margin below in the cycle they are complete
+  // isolation sums, pairs of lanes as in the window sums, taken by the margin
+  // below in the cycle they are complete
   iso_sum_t [NumEgSorted-1:0] iso_sum_q;
+  logic [NumTrkLanes/2-1:0][TrkPtW:0] w_pair_sum;
+
+  always_comb begin
+    for (int p = 0; p < NumTrkLanes / 2; p++) begin
+      w_pair_sum[p] = {1'b0, w_pt_q[2*p]} + {1'b0, w_pt_q[2*p+1]};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < NumEgSorted; j++) begin
@@ -514,10 +539,17 @@ module eul_trk
       iso_sum_t base;
       logic [IsoSumW:0] sum;
       row_sum = '0;
-      for (int i = 0; i < NumTrkLanes; i++) begin
-        if (w_iso_q[i][j]) begin
-          row_sum += RowSumW'(w_pt_q[i]);
-        end
+      for (int p = 0; p < NumTrkLanes / 2; p++) begin
+        logic [1:0] member;
+        logic [TrkPtW:0] term;
+        member = {w_iso_q[2*p+1][j], w_iso_q[2*p][j]};
+        case (member)
+          2'b01:   term = {1'b0, w_pt_q[2*p]};
+          2'b10:   term = {1'b0, w_pt_q[2*p+1]};
+          2'b11:   term = w_pair_sum[p];
+          default: term = '0;
+        endcase
+        row_sum += RowSumW'(term);
       end
       base = w_first_q ? '0 : iso_sum_q[j];
       sum  = (IsoSumW + 1)'(base) + (IsoSumW + 1)'(row_sum);
