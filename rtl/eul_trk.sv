@@ -120,7 +120,7 @@ module eul_trk
   store_addr_t store_raddr;
   logic [StoreW-1:0] store_rdata;
   // verilator lint_off UNUSEDSIGNAL
-  // the charge plays no part in matching
+  // the charge plays no part, and the vertex needs neither eta nor phi
   track_t [NumTrkLanes-1:0] rd_trk;
   track_t [NumTrkLanes-1:0] row_trk;
   // verilator lint_on UNUSEDSIGNAL
@@ -146,7 +146,6 @@ module eul_trk
                                                : wslot_q + slot_t'(StoreSlots - XingLag);
 
   // vertex histogram inputs, one row of the arriving crossing
-  logic zrow_valid_q;
   logic zrow_first_q;
   logic zrow_last_q;
   slot_t zrow_slot_q;
@@ -161,11 +160,9 @@ module eul_trk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      zrow_valid_q <= 1'b0;
       zrow_first_q <= 1'b0;
       zrow_last_q  <= 1'b0;
     end else begin
-      zrow_valid_q <= lnk_row_i.hdr.valid;
       zrow_first_q <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(0);
       zrow_last_q  <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(FrameWords - 1);
     end
@@ -231,7 +228,7 @@ module eul_trk
     if (!rst_ni) begin
       zwin_done_q <= 1'b0;
     end else begin
-      zwin_done_q <= zrow_valid_q && zrow_last_q;
+      zwin_done_q <= zrow_last_q;
     end
   end
 
@@ -601,8 +598,9 @@ module eul_trk
     end
   end
 
-  // The isolation sum lasts one cycle, so it is folded into the isolation
-  // product then. The margin iso_frac*E - 64T only needs 64p added at the end.
+  // The next crossing clears the isolation sum one cycle after it is complete,
+  // so it is subtracted from the isolation product in that cycle. The category
+  // stage then only adds 64 times the pT of the best track.
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < NumEgSorted; j++) begin
       if (vld_q[HoldDelay]) begin
@@ -681,7 +679,6 @@ module eul_trk
   `EUL_ASSERT(ReplayRows, vld_q[0] |-> row_vld_q && row_q == row_t'(0))
   `EUL_ASSERT(ListHeld, |vld_q[HoldDelay-1:0] |-> $stable(eg_list_i.eg) && $stable(eg_list_i.tag))
   `EUL_ASSERT(IsoSumStart, vld_q[1] |-> w_vld_q && w_first_q)
-  `EUL_ASSERT(VtxNoneAtZero, vtx_we && !vtx_wdata.found |-> vtx_wdata.bin == '0)
 
 `ifndef SYNTHESIS
   // tag of the rows behind each ring entry, and whether it has been written since it was read

@@ -19,7 +19,6 @@ module eul_cover_trk
     input row_t                                        lnk_row_i,
     input track_t   [NumTrkLanes-1:0]                  lnk_trk_i,
     input logic     [   TrkQualW-1:0]                  lnk_qmin_i,
-    input logic                                        zrow_valid_i,
     input logic                                        zrow_first_i,
     input logic                                        zrow_last_i,
     input logic     [NumTrkLanes-1:0][      ZBinW-1:0] zrow_bin_i,
@@ -121,11 +120,9 @@ module eul_cover_trk
       any_valid_q <= 1'b0;
       any_valid_done_q <= 1'b0;
     end else begin
-      if (zrow_valid_i) begin
-        occ_q <= (zrow_first_i ? '0 : occ_q) | zrow_occ;
-        if (zrow_last_i) begin
-          occ_done_q <= occ_q | zrow_occ;
-        end
+      occ_q <= (zrow_first_i ? '0 : occ_q) | zrow_occ;
+      if (zrow_last_i) begin
+        occ_done_q <= occ_q | zrow_occ;
       end
       if (lnk_valid_i) begin
         any_valid_q <= (lnk_row_i == '0 ? 1'b0 : any_valid_q) | any_valid;
@@ -292,7 +289,6 @@ bind eul_trk eul_cover_trk #(
     .lnk_row_i         (lnk_row_i.hdr.row),
     .lnk_trk_i         (row_trk),
     .lnk_qmin_i        (row_qmin),
-    .zrow_valid_i      (zrow_valid_q),
     .zrow_first_i      (zrow_first_q),
     .zrow_last_i       (zrow_last_q),
     .zrow_bin_i        (zrow_bin_q),
