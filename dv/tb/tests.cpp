@@ -608,10 +608,11 @@ void test_eg_corners(Env& env) {
         for (int i = 0; i < kTracks; ++i) {
           Track& t = ev.tracks[i];
           t.valid = true;
-          t.quality = g.uniform(0, 7);
+          t.quality = g.uniform(0, 3);
           t.eta = static_cast<unsigned>(std::clamp(4 * ring + 2 + static_cast<int>(g.uniform(0, 8)) - 4, 0, 79));
           t.phi = static_cast<unsigned>((4 * c + 2 + static_cast<int>(g.uniform(0, 8)) - 4 + 256) % 256);
-          t.pt = g.uniform(1, 150);
+          t.z0 = g.random_z0();
+          t.pt_code = encode(g.uniform(1, 150));
         }
         break;
       }
@@ -1128,6 +1129,10 @@ void test_trig_en_rise(Env& env);
 void test_trk_window_edges(Env& env);
 void test_csr_lane_words(Env& env);
 void test_rule_swap(Env& env);
+void test_trk_vertex(Env& env);
+void test_trk_assoc(Env& env);
+void test_trk_iso(Env& env);
+void test_trk_swap(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1166,6 +1171,10 @@ const std::vector<TestCase>& tests() {
       {"tau_corners", test_tau_corners},
       {"tau_menus", test_tau_menus},
       {"tau_swap", test_tau_swap},
+      {"trk_vertex", test_trk_vertex},
+      {"trk_assoc", test_trk_assoc},
+      {"trk_iso", test_trk_iso},
+      {"trk_swap", test_trk_swap},
   };
   return list;
 }
