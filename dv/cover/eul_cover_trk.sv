@@ -168,9 +168,14 @@ module eul_cover_trk
   end
 
   `EUL_COVER(VtxAtBinZero, vtx_we_i && vtx_wdata_i.found && vtx_wdata_i.bin == '0)
-  `EUL_COVER(
-      VtxUpperEdge,
-      vtx_we_i && vtx_wdata_i.found && vtx_wdata_i.bin == ZBinW'(30) && occ_done_q == NumZBins'(1) << (NumZBins - 1))
+
+  // vertex one below the top bin, from tracks in the top bin only
+  logic upper_edge;
+
+  assign upper_edge = vtx_wdata_i.found && vtx_wdata_i.bin == ZBinW'(NumZBins - 2) &&
+      occ_done_q == NumZBins'(1) << (NumZBins - 1);
+
+  `EUL_COVER(VtxUpperEdge, vtx_we_i && upper_edge)
   `EUL_COVER(VtxWindowTie, vtx_we_i && tie_q && vtx_wdata_i.found && vtx_wdata_i.bin == tie_low_q)
   `EUL_COVER(VtxNoneWithTracks, vtx_we_i && !vtx_wdata_i.found && any_valid_done_q)
 
@@ -190,9 +195,13 @@ module eul_cover_trk
     end
   end
 
-  `EUL_COVER(
-      VtxJump,
-      vtx_we_i && vtx_age_q[CyclesPerXing-1] && vtx_wdata_i.found && last_vtx_q.found && ({1'b0, vtx_wdata_i.bin} >= {1'b0, last_vtx_q.bin} + 6'd16 || {1'b0, last_vtx_q.bin} >= {1'b0, vtx_wdata_i.bin} + 6'd16))
+  logic far_apart;
+
+  assign far_apart = vtx_wdata_i.found && last_vtx_q.found &&
+      ({1'b0, vtx_wdata_i.bin} >= {1'b0, last_vtx_q.bin} + 6'd16 ||
+       {1'b0, last_vtx_q.bin} >= {1'b0, vtx_wdata_i.bin} + 6'd16);
+
+  `EUL_COVER(VtxJump, vtx_we_i && vtx_age_q[CyclesPerXing-1] && far_apart)
 
   // replay: clusters of the crossing, and tracks left out by association alone
   logic [NumEgSorted-1:0] rd_cluster_q;
