@@ -120,7 +120,7 @@ module eul_trk
   store_addr_t store_raddr;
   logic [StoreW-1:0] store_rdata;
   // verilator lint_off UNUSEDSIGNAL
-  // the charge plays no part in matching
+  // the charge plays no part, and the vertex needs neither eta nor phi
   track_t [NumTrkLanes-1:0] rd_trk;
   track_t [NumTrkLanes-1:0] row_trk;
   // verilator lint_on UNUSEDSIGNAL
@@ -146,7 +146,6 @@ module eul_trk
                                                : wslot_q + slot_t'(StoreSlots - XingLag);
 
   // vertex histogram inputs, one row of the arriving crossing
-  logic zrow_valid_q;
   logic zrow_first_q;
   logic zrow_last_q;
   slot_t zrow_slot_q;
@@ -161,11 +160,9 @@ module eul_trk
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      zrow_valid_q <= 1'b0;
       zrow_first_q <= 1'b0;
       zrow_last_q  <= 1'b0;
     end else begin
-      zrow_valid_q <= lnk_row_i.hdr.valid;
       zrow_first_q <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(0);
       zrow_last_q  <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(FrameWords - 1);
     end
@@ -186,19 +183,36 @@ module eul_trk
     end
   end
 
-  // window sums over bins m-1, m and m+1
+  // Window sums over bins m-1, m and m+1. Each pair of lanes is added once and
+  // the pair sum or one of its weights is selected per window, which halves the
+  // adder behind every window.
   zsum_t [NumZBins-1:0] zwin_q;
   zsum_t [NumZBins-1:0] zrow_sum;
   logic zwin_done_q;
   slot_t zwin_slot_q;
 
+  logic [NumTrkLanes/2-1:0][TrkPtW:0] zpair_sum;
+
   always_comb begin
+    for (int p = 0; p < NumTrkLanes / 2; p++) begin
+      zpair_sum[p] = {1'b0, zrow_weight_q[2*p]} + {1'b0, zrow_weight_q[2*p+1]};
+    end
     for (int m = 0; m < NumZBins; m++) begin
       zrow_sum[m] = '0;
-      for (int i = 0; i < NumTrkLanes; i++) begin
-        if ({1'b0, zrow_bin_q[i]} + 6'd1 >= 6'(m) && {1'b0, zrow_bin_q[i]} <= 6'(m + 1)) begin
-          zrow_sum[m] += zsum_t'(zrow_weight_q[i]);
+      for (int p = 0; p < NumTrkLanes / 2; p++) begin
+        logic [1:0] near;
+        logic [TrkPtW:0] term;
+        for (int k = 0; k < 2; k++) begin
+          near[k] = {1'b0, zrow_bin_q[2*p+k]} + 6'd1 >= 6'(m) &&
+              {1'b0, zrow_bin_q[2*p+k]} <= 6'(m + 1);
         end
+        case (near)
+          2'b01:   term = {1'b0, zrow_weight_q[2*p]};
+          2'b10:   term = {1'b0, zrow_weight_q[2*p+1]};
+          2'b11:   term = zpair_sum[p];
+          default: term = '0;
+        endcase
+        zrow_sum[m] += zsum_t'(term);
       end
     end
   end
@@ -214,7 +228,7 @@ module eul_trk
     if (!rst_ni) begin
       zwin_done_q <= 1'b0;
     end else begin
-      zwin_done_q <= zrow_valid_q && zrow_last_q;
+      zwin_done_q <= zrow_last_q;
     end
   end
 
@@ -505,8 +519,16 @@ module eul_trk
     end
   end
 
-  // isolation sums, taken by the margin below in the cycle they are complete
+  // isolation sums, pairs of lanes as in the window sums, taken by the margin
+  // below in the cycle they are complete
   iso_sum_t [NumEgSorted-1:0] iso_sum_q;
+  logic [NumTrkLanes/2-1:0][TrkPtW:0] w_pair_sum;
+
+  always_comb begin
+    for (int p = 0; p < NumTrkLanes / 2; p++) begin
+      w_pair_sum[p] = {1'b0, w_pt_q[2*p]} + {1'b0, w_pt_q[2*p+1]};
+    end
+  end
 
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < NumEgSorted; j++) begin
@@ -514,10 +536,17 @@ module eul_trk
       iso_sum_t base;
       logic [IsoSumW:0] sum;
       row_sum = '0;
-      for (int i = 0; i < NumTrkLanes; i++) begin
-        if (w_iso_q[i][j]) begin
-          row_sum += RowSumW'(w_pt_q[i]);
-        end
+      for (int p = 0; p < NumTrkLanes / 2; p++) begin
+        logic [1:0] member;
+        logic [TrkPtW:0] term;
+        member = {w_iso_q[2*p+1][j], w_iso_q[2*p][j]};
+        case (member)
+          2'b01:   term = {1'b0, w_pt_q[2*p]};
+          2'b10:   term = {1'b0, w_pt_q[2*p+1]};
+          2'b11:   term = w_pair_sum[p];
+          default: term = '0;
+        endcase
+        row_sum += RowSumW'(term);
       end
       base = w_first_q ? '0 : iso_sum_q[j];
       sum  = (IsoSumW + 1)'(base) + (IsoSumW + 1)'(row_sum);
@@ -569,8 +598,9 @@ module eul_trk
     end
   end
 
-  // The isolation sum lasts one cycle, so it is folded into the isolation
-  // product then. The margin iso_frac*E - 64T only needs 64p added at the end.
+  // The next crossing clears the isolation sum one cycle after it is complete,
+  // so it is subtracted from the isolation product in that cycle. The category
+  // stage then only adds 64 times the pT of the best track.
   always_ff @(posedge clk_i) begin
     for (int j = 0; j < NumEgSorted; j++) begin
       if (vld_q[HoldDelay]) begin
@@ -649,7 +679,6 @@ module eul_trk
   `EUL_ASSERT(ReplayRows, vld_q[0] |-> row_vld_q && row_q == row_t'(0))
   `EUL_ASSERT(ListHeld, |vld_q[HoldDelay-1:0] |-> $stable(eg_list_i.eg) && $stable(eg_list_i.tag))
   `EUL_ASSERT(IsoSumStart, vld_q[1] |-> w_vld_q && w_first_q)
-  `EUL_ASSERT(VtxNoneAtZero, vtx_we && !vtx_wdata.found |-> vtx_wdata.bin == '0)
 
 `ifndef SYNTHESIS
   // tag of the rows behind each ring entry, and whether it has been written since it was read

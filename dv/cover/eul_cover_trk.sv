@@ -19,7 +19,6 @@ module eul_cover_trk
     input row_t                                        lnk_row_i,
     input track_t   [NumTrkLanes-1:0]                  lnk_trk_i,
     input logic     [   TrkQualW-1:0]                  lnk_qmin_i,
-    input logic                                        zrow_valid_i,
     input logic                                        zrow_first_i,
     input logic                                        zrow_last_i,
     input logic     [NumTrkLanes-1:0][      ZBinW-1:0] zrow_bin_i,
@@ -121,11 +120,9 @@ module eul_cover_trk
       any_valid_q <= 1'b0;
       any_valid_done_q <= 1'b0;
     end else begin
-      if (zrow_valid_i) begin
-        occ_q <= (zrow_first_i ? '0 : occ_q) | zrow_occ;
-        if (zrow_last_i) begin
-          occ_done_q <= occ_q | zrow_occ;
-        end
+      occ_q <= (zrow_first_i ? '0 : occ_q) | zrow_occ;
+      if (zrow_last_i) begin
+        occ_done_q <= occ_q | zrow_occ;
       end
       if (lnk_valid_i) begin
         any_valid_q <= (lnk_row_i == '0 ? 1'b0 : any_valid_q) | any_valid;
@@ -171,9 +168,14 @@ module eul_cover_trk
   end
 
   `EUL_COVER(VtxAtBinZero, vtx_we_i && vtx_wdata_i.found && vtx_wdata_i.bin == '0)
-  `EUL_COVER(
-      VtxUpperEdge,
-      vtx_we_i && vtx_wdata_i.found && vtx_wdata_i.bin == ZBinW'(30) && occ_done_q == NumZBins'(1) << (NumZBins - 1))
+
+  // vertex one below the top bin, from tracks in the top bin only
+  logic upper_edge;
+
+  assign upper_edge = vtx_wdata_i.found && vtx_wdata_i.bin == ZBinW'(NumZBins - 2) &&
+      occ_done_q == NumZBins'(1) << (NumZBins - 1);
+
+  `EUL_COVER(VtxUpperEdge, vtx_we_i && upper_edge)
   `EUL_COVER(VtxWindowTie, vtx_we_i && tie_q && vtx_wdata_i.found && vtx_wdata_i.bin == tie_low_q)
   `EUL_COVER(VtxNoneWithTracks, vtx_we_i && !vtx_wdata_i.found && any_valid_done_q)
 
@@ -193,9 +195,13 @@ module eul_cover_trk
     end
   end
 
-  `EUL_COVER(
-      VtxJump,
-      vtx_we_i && vtx_age_q[CyclesPerXing-1] && vtx_wdata_i.found && last_vtx_q.found && ({1'b0, vtx_wdata_i.bin} >= {1'b0, last_vtx_q.bin} + 6'd16 || {1'b0, last_vtx_q.bin} >= {1'b0, vtx_wdata_i.bin} + 6'd16))
+  logic far_apart;
+
+  assign far_apart = vtx_wdata_i.found && last_vtx_q.found &&
+      ({1'b0, vtx_wdata_i.bin} >= {1'b0, last_vtx_q.bin} + 6'd16 ||
+       {1'b0, last_vtx_q.bin} >= {1'b0, vtx_wdata_i.bin} + 6'd16);
+
+  `EUL_COVER(VtxJump, vtx_we_i && vtx_age_q[CyclesPerXing-1] && far_apart)
 
   // replay: clusters of the crossing, and tracks left out by association alone
   logic [NumEgSorted-1:0] rd_cluster_q;
@@ -292,7 +298,6 @@ bind eul_trk eul_cover_trk #(
     .lnk_row_i         (lnk_row_i.hdr.row),
     .lnk_trk_i         (row_trk),
     .lnk_qmin_i        (row_qmin),
-    .zrow_valid_i      (zrow_valid_q),
     .zrow_first_i      (zrow_first_q),
     .zrow_last_i       (zrow_last_q),
     .zrow_bin_i        (zrow_bin_q),
