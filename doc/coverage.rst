@@ -154,50 +154,50 @@ the frame ends. The counts are those of the run given under Results.
    * - ``EgSeamTie``
      - ``eul_egc``
      - seed at column 63 beside an equal EM tower at column 0 of its ring
-     - 603
+     - 637
    * - ``JetSeamTie``
      - ``eul_jet``
      - peak at super-tower column 31 beside an equal central sum at column 0
-     - 16960
+     - 17820
    * - ``EgRingFirst``
      - ``eul_egc``
      - e/gamma candidate in ring 0
-     - 8629
+     - 8755
    * - ``EgRingLast``
      - ``eul_egc``
      - e/gamma candidate in ring 19
-     - 4514
+     - 4574
    * - ``MarkerSwapBusy``
      - ``eul_top``
      - bank swap applied at a marker crossing while the derandomizer holds
        six records
-     - 66
+     - 75
    * - ``AllTracksInWindow``
      - ``eul_trk``
      - all 80 tracks of a crossing pass the quality cut and lie in the
        window of one valid cluster
-     - 153
+     - 243
    * - ``ResyncMidOrbit``
      - ``eul_tcs``
      - resync applied at a crossing other than a marker crossing while
        trigger-enable is high
-     - 118
+     - 115
    * - ``CalCrcError``, ``TrkCrcError``, ``MuoCrcError``
      - ``eul_lnk``
      - locked frame with a CRC error on a calorimeter, track or muon lane
-     - 20, 10, 9
+     - 16, 11, 10
    * - ``CalSlipError``, ``TrkSlipError``, ``MuoSlipError``
      - ``eul_lnk``
      - locked frame with a crossing number other than the expected one
-     - 13, 6, 6
+     - 14, 7, 7
    * - ``CalStartError``, ``TrkStartError``, ``MuoStartError``
      - ``eul_lnk``
      - locked frame without its start flag
-     - 13, 8, 6
+     - 12, 9, 7
    * - ``CalValidError``, ``TrkValidError``, ``MuoValidError``
      - ``eul_lnk``
      - locked frame with a word sent with valid low
-     - 10, 7, 7
+     - 12, 6, 6
    * - ``RuleVeto0`` to ``RuleVeto3``
      - ``eul_tcs``
      - wanted accept at a decision while the rule is broken
@@ -205,28 +205,28 @@ the frame ends. The counts are those of the run given under Results.
    * - ``CondCountHolds``
      - ``eul_gdl_eng``
      - count condition (type 1) true
-     - 211310
+     - 217301
    * - ``CondSumBitHolds``
      - ``eul_gdl_eng``
      - sum-bit condition (type 2) true
-     - 54324
+     - 54205
    * - ``CondTrueHolds``
      - ``eul_gdl_eng``
      - true condition (type 3) true
-     - 106547
+     - 105924
    * - ``CondPairHolds``
      - ``eul_gdl_eng``
      - pair condition (type 4) true
-     - 52198
+     - 56025
    * - ``StallFirstBeat``
      - ``eul_daq``
      - ``m_axis_tvalid_o`` high and ``m_axis_tready_i`` low at the first beat
        of a record
-     - 3074
+     - 3057
    * - ``StallLastBeat``
      - ``eul_daq``
      - the same at the last beat
-     - 1140
+     - 1234
    * - ``JetPileupClamp``
      - ``eul_jet``
      - window occupancy of 512, so the pile-up bin is clamped at 15
@@ -239,25 +239,97 @@ the frame ends. The counts are those of the run given under Results.
    * - ``TauIsolated``, ``TauNotIsolated``
      - ``eul_tau``
      - valid tau in a tau row with its isolation flag set, and with it clear
-     - 137365, 24746
+     - 144112, 24390
    * - ``TauSeamTie``
      - ``eul_tau``
      - tau seed at super-tower column 31 beside an equal super-tower at
        column 0
-     - 268
+     - 256
    * - ``TauListFullTie``
      - ``eul_top``
      - sorted tau list of eight valid taus with equal ETs in two neighbouring
        entries
-     - 289
+     - 279
    * - ``CondTauHolds``
      - ``eul_gdl_eng``
      - count condition (type 1) on the tau list true
      - 7789
+   * - ``VtxAtBinZero``
+     - ``eul_trk``
+     - vertex found at z bin 0
+     - 2253
+   * - ``VtxUpperEdge``
+     - ``eul_trk``
+     - vertex at bin 30 from tracks only in bin 31
+     - 149
+   * - ``VtxWindowTie``
+     - ``eul_trk``
+     - two equal largest vertex windows, the lower bin taken
+     - 36013
+   * - ``VtxNoneWithTracks``
+     - ``eul_trk``
+     - crossing with valid tracks and no vertex
+     - 457
+   * - ``VtxJump``
+     - ``eul_trk``
+     - back-to-back crossings whose vertex bins differ by 16 or more
+     - 15347
+   * - ``MatchAssocOnly``
+     - ``eul_trk``
+     - track kept out of a matching window by association alone
+     - 866
+   * - ``IsoAssocOnly``
+     - ``eul_trk``
+     - track kept out of an isolation window by association alone
+     - 1622
+   * - ``QualityAtQmin``
+     - ``eul_trk``
+     - track with quality at a matching cut above 0 in a window
+     - 4860
+   * - ``QualityAtIsoQmin``
+     - ``eul_trk``
+     - track with quality at an isolation cut above 0 in a window
+     - 1431
+   * - ``QualityAtVtxQmin``
+     - ``eul_trk``
+     - track with quality at a vertex cut above 0 weighed
+     - 30029
+   * - ``AssocAtVtxDz``
+     - ``eul_trk``
+     - track associated at exactly ``vtx_dz`` bins from the vertex
+     - 24166
+   * - ``AssocMatchSwap``
+     - ``eul_trk``
+     - ``assoc_match`` differing between two consecutive crossings
+     - 34
+   * - ``IsoSumSaturated``
+     - ``eul_trk``
+     - isolation sum saturated at 32,767
+     - 90
+   * - ``IsoBestInside``
+     - ``eul_trk``
+     - best matched track inside the isolation set of a valid entry
+     - 31706
+   * - ``IsoBestOutside``
+     - ``eul_trk``
+     - best matched track outside the isolation set of a valid entry
+     - 688
+   * - ``CondTrkIsoHolds``
+     - ``eul_gdl_eng``
+     - e/gamma count condition with track isolation required true
+     - 4559
+   * - ``PairTrkIsoHolds``
+     - ``eul_gdl_eng``
+     - pair condition with track isolation required on an e/gamma leg true
+     - 33825
+   * - ``RecordVertexFound``
+     - ``eul_daq``
+     - record written with a vertex found
+     - 15673
 
 A condition of type 0 can never be true, so it has no point.
 ``CondPairHolds`` (a pair condition of type 4 true) is a required point
-like the others, with a count of 52198.
+like the others, with a count of 56025.
 
 The tests ``cover_pileup_clamp``, ``cover_phase_marks``, ``cover_swap_busy``,
 ``cover_rules`` and ``cover_tracks_window`` (``dv/tb/tests_cover.cpp``) give
@@ -268,10 +340,10 @@ test.
 Results
 -------
 
-Measured by ``make coverage COVERAGE_JOBS=2`` on the 132 runs of the
-regression list, all of which passed. After the exclusions below, 859 of
-860 line points (99.9%) and 1,022 of 1,022 branch points (100.0%) are hit,
-and all 36 required cover points are hit. Every unit meets 90% of its lines and
+Measured by ``make coverage COVERAGE_JOBS=3`` on the 151 runs of the
+regression list, all of which passed, with the track vertex and isolation.
+After the exclusions below, 897 of 898 line points (99.9%) and 1,064 of 1,064 branch
+points (100.0%) are hit, and all 54 required cover points are hit. Every unit meets 90% of its lines and
 of its branches. ``eul_top`` is not measured, for the reason given under
 What is counted.
 
@@ -328,9 +400,9 @@ What is counted.
      - 100.0%
      - 3
    * - ``eul_cal``
-     - 28/28
+     - 27/27
      - 100.0%
-     - 18/18
+     - 16/16
      - 100.0%
      - 4
    * - ``eul_egc_blk``
@@ -406,11 +478,11 @@ What is counted.
      - 100.0%
      - 0
    * - ``eul_trk``
-     - 36/36
+     - 74/74
      - 100.0%
-     - 42/42
+     - 84/84
      - 100.0%
-     - 4
+     - 14
    * - ``eul_gdl_tbl``
      - 36/36
      - 100.0%
@@ -484,11 +556,11 @@ What is counted.
      - -
      - 15
    * - total
-     - 859/860
+     - 897/898
      - 99.9%
-     - 1,022/1,022
+     - 1,064/1,064
      - 100.0%
-     - 173
+     - 183
 
 The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
 Only the top-level regression list is run.

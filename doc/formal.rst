@@ -232,6 +232,9 @@ six. ``RecordMovesOn`` allows six cycles more than the words of a record,
 which is 13 cycles of wait in the chip and 7 in the proof. The tau word
 is the last word of the chip's record, so no proof covers its content,
 which the top-level tests compare with the model.
+Each vector also carries a vertex, and the harness gives it a value made
+from the vector's crossing number, so the proof checks that the vertex
+found flag and bin of beat 3 leave with the record of their own crossing.
 
 The induction is closed by helper assertions that give the event number and
 crossing tag of every record held, wherever its words are: in the slot of a
@@ -326,7 +329,11 @@ The three ``daq`` rows were measured one after another by ``make
 formal-daq_flow formal-daq_order formal-daq_order_cover`` with a load
 average of 30 to 31. SymbiYosys gives their processor time as 37 s, 99 s
 and 110 s.
-The ``csr_copy``, ``rate_wrap``, ``swap_cal_copy`` and ``swap_gdl_copy``
+With the track registers ``TRK_VTX`` and ``TRK_ISO`` and the vertex in
+the record, ``csr_copy``, ``csr_swap``, ``daq_flow``, ``daq_order`` and
+``daq_order_cover`` were run again by their own targets and pass in 44 s,
+8 s, 11 s, 35 s and 43 s at a load average of 4 to 10. The table keeps the
+times of the earlier full run. The ``csr_copy``, ``rate_wrap``, ``swap_cal_copy`` and ``swap_gdl_copy``
 rows were measured by their own targets (``make formal-rate_wrap``) with a
 load average of 14 to 25. SymbiYosys gives their processor time as 88 s,
 40 s, 282 s and 70 s.

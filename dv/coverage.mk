@@ -91,6 +91,24 @@ TauNotIsolated | tau that is not isolated in a tau row
 TauSeamTie | tau seed at super-tower column 31 beside an equal super-tower at column 0
 TauListFullTie | sorted tau list of eight valid taus with equal ETs in neighbouring entries
 CondTauHolds | count condition (type 1) on the tau list true
+VtxAtBinZero | vertex found at z bin 0
+VtxUpperEdge | vertex at bin 30 from tracks only in bin 31
+VtxWindowTie | two equal largest vertex windows, the lower bin taken
+VtxNoneWithTracks | crossing with valid tracks and no vertex
+VtxJump | back-to-back crossings whose vertex bins differ by 16 or more
+MatchAssocOnly | track kept out of a matching window by association alone
+IsoAssocOnly | track kept out of an isolation window by association alone
+QualityAtQmin | track at a matching quality cut above 0 taking part
+QualityAtIsoQmin | track at an isolation quality cut above 0 taking part
+QualityAtVtxQmin | track at a vertex quality cut above 0 taking part
+AssocAtVtxDz | track associated at exactly vtx_dz bins from the vertex
+AssocMatchSwap | assoc_match differing between two consecutive crossings
+IsoSumSaturated | isolation sum saturated at 32,767
+IsoBestInside | best matched track inside the isolation set of a valid entry
+IsoBestOutside | best matched track outside the isolation set of a valid entry
+CondTrkIsoHolds | e/gamma count condition with track isolation required true
+PairTrkIsoHolds | pair condition with track isolation required on an e/gamma leg true
+RecordVertexFound | record written with a vertex found
 endef
 export COVERAGE_COVERS
 
