@@ -265,6 +265,44 @@ each.
 The reset checks took under 15 s each at 0.1 to 0.7 GB, and 86 s at 3.6 GB
 for ``eul_gdl``.
 
+With the track vertex, association and isolation, ``eul_trk`` and the two
+other units whose netlists changed beyond a field or two were run again one
+after another with ``GLS_JOBS=1``, beside a layout, a synthesis run and
+``make mutants``: ``make gls`` and ``make gls-reset`` with ``GLS_UNIT`` set
+to ``eul_trk``, ``eul_daq`` and ``eul_csr``. ``smoke`` checked 339
+decisions and 79 records of each run, with no mismatch and no assertion,
+and the reset check passed on each. ``eul_gdl``, whose change is the
+track-isolation term of the e/gamma selection and the vertex field of the
+trigger vector, was not run again at gate level.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - Blocks
+     - ``smoke``, reset check
+     - ``make gls`` in all, reset check
+     - Peak memory
+   * - ``eul_trk``
+     - 61,139
+     - 1
+     - pass, pass
+     - 4 min 35 s, 19 s
+     - 1.60 GB
+   * - ``eul_daq``
+     - 9,749
+     - 1
+     - pass, pass
+     - 1 min 46 s, 6 s
+     - 0.67 GB
+   * - ``eul_csr``
+     - 37,979
+     - 2
+     - pass, pass
+     - 3 min 34 s, 17 s
+     - 0.94 GB
+
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the
 preparation above, and has not been run again on the units that the taus
