@@ -326,7 +326,7 @@ run), or if more than two rows are waived. It needs ``verilator``,
 Results
 -------
 
-The table holds three draws. The first (seed 1) gave 30 rows, two or three
+The table holds four draws. The first (seed 1) gave 30 rows, two or three
 per unit, 15 in control and 15 in data lines. Pair conditions, rate
 counters and the reduced layout parameters later changed three drawn lines.
 The old text of ``m05`` in ``eul_cal.sv`` is now on six lines and that of
@@ -341,7 +341,27 @@ draw (seed 28, ``--add 4 --unit eul_tau``) took its rows from ``eul_tau``
 alone when the taus were added, ``m34`` to ``m37``, two in control and two
 in data lines. ``--unit`` limits the lines of an added draw to one unit, so
 that a new unit gets rows of its own, and changes nothing else in the draw.
-Of the 34 active rows, 18 are in control and 16 in data lines.
+The fourth draw (seed 29, ``--add 4 --unit eul_trk --since 4bbb389``) took
+its rows from the lines of ``eul_trk`` that the track vertex, association
+and isolation added or changed, ``m38`` to ``m41``, two in control and two
+in data lines. ``--since`` limits the draw to the lines that ``git diff``
+shows as added or changed since the given commit, so that a changed unit
+gets rows on its new logic, and changes nothing else in the draw. Before
+that draw the named tests of ``eul_trk`` in ``draw.py`` were changed from
+``eg_corners`` to ``trk_vertex`` (control) and ``trk_iso`` (data), which
+affects only the rows drawn after it.
+Of the 38 active rows, 20 are in control and 18 in data lines.
+
+The track change moved the window bounds and the window test of
+``eul_trk`` into the functions ``make_window`` and ``in_window``, which
+serve the matching and the isolation window. The old text of ``m07``,
+``m21`` and ``m30`` is gone, and the three rows were set by hand to the
+same fault on the same expression in those functions, with the cluster
+fields now function arguments, and a note saying so. ``m21`` then survived
+``eg_corners/1``, and its test was set to ``trk_window_edges/1``. The
+decode of the calorimeter codes moved to ``eul_pkg`` as ``code_to_et``, so
+the text of ``m02`` was set by hand to the new call in ``eul_cal``. The
+lines of ``m15`` and ``m24`` in ``eul_daq.sv`` moved and were set by hand.
 
 The tau change moved the line of ``m24`` in ``eul_daq.sv`` from 212 to 220,
 below the new tau word function. Its old text is on two lines of the file,
@@ -369,6 +389,13 @@ so the base build of the top-level harness took 57 s, and the tau rows took
 with a cold compiler cache beside two layouts, gave the same results in
 1,412 s. Its base build took 505 s, and ``m09``, ``m33`` and ``m16`` took
 684 s, 389 s and 335 s.
+
+The first run of ``make mutants`` with the track rows (``MUTANT_JOBS=2``,
+beside a layout, a synthesis run and a gate-level build) ended with 32
+killed, 3 equivalent, 2 survived and 1 waived, with 3 rows removed, in 982 s
+of wall time, of which the cold base build took 248 s. ``m39`` and ``m41``
+survived. ``m39`` was killed by ``trk_assoc/1`` in a build by hand of the
+mutated copy, and ``m41`` is waived.
 
 Every mutant that survived its first test was resolved as follows.
 
@@ -410,6 +437,16 @@ Every mutant that survived its first test was resolved as follows.
        so rule 0 reads its history with the previous crossing's window
      - new test ``rule_swap``, which changes the window and count of rule 0
        at every swap while every crossing asks for an accept
+   * - ``m39``
+     - association dropped from the matching window of ``eul_trk``
+     - named test set to ``trk_assoc``, whose pile-up tracks change the
+       category only when ``assoc_match`` is set (``trk_iso`` runs with
+       association off)
+   * - ``m41``
+     - reset value of ``zrow_first_q`` in ``eul_trk`` set to 1, which loads
+       the vertex window sums instead of adding in the first cycle after
+       reset
+     - waived, see the table note
    * - ``m33``
      - reset value of ``sum_valid_q`` in ``eul_muo`` set to 1, which adds
        sums into the isolation accumulators while reset is held
@@ -421,6 +458,10 @@ The three new tests are in ``dv/tb/tests_mutants.cpp`` and in the
 regression list. Each passes on the unmutated design and fails on its
 mutant. ``m14`` rests on the timing between ``eul_gdl`` and ``eul_tcs``,
 which a proof on one unit cannot see, so it is waived and not proved.
+``m41`` rests on the row-stream rules at the input of ``eul_trk``. No miter
+of ``eul_trk`` under those rules, like ``muo_equiv`` for ``eul_muo``, was
+written, so it is waived, and the table now holds the two waivers that the
+requirements allow.
 
 ``m16`` was first proved with the ``sat`` strategy of ``eqy``, which
 passes every partition that holds a register (see Proofs with eqy), so its
@@ -549,7 +590,7 @@ harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
      - ``off_by_one``
      - ``trk_window_edges/1``
      - killed (survived ``eg_corners/1`` first)
-     - 12
+     - 9
    * - ``m08``
      - ``eul_egc``
      - data
@@ -646,9 +687,9 @@ harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
      - ``eul_trk``
      - data
      - ``drop``
-     - ``eg_corners/1``
-     - killed
-     - 14
+     - ``trk_window_edges/1``
+     - killed (survived ``eg_corners/1`` after the track change)
+     - 26
    * - ``m22``
      - ``eul_gdl``
      - control
@@ -712,7 +753,7 @@ harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
      - ``invert``
      - ``eg_corners/1``
      - killed
-     - 10
+     - 11
    * - ``m31``
      - ``eul_sum``
      - control
@@ -762,3 +803,31 @@ harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
      - ``tau_corners/1``
      - killed (time from the scratch run)
      - 19
+   * - ``m38``
+     - ``eul_trk``
+     - data
+     - ``wrong_bit``
+     - ``trk_iso/1``
+     - killed
+     - 8
+   * - ``m39``
+     - ``eul_trk``
+     - data
+     - ``drop``
+     - ``trk_assoc/1``
+     - killed (survived ``trk_iso/1`` first)
+     - by hand
+   * - ``m40``
+     - ``eul_trk``
+     - control
+     - ``invert``
+     - ``trk_vertex/1``
+     - killed
+     - 8
+   * - ``m41``
+     - ``eul_trk``
+     - control
+     - ``wrong_bit``
+     - ``trk_vertex/1``
+     - waived
+     - 9
