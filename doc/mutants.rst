@@ -531,6 +531,9 @@ removed) in 918 s of wall time. The cold base build of the top-level
 harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
 241 s.
 
+The times of the ``eul_trk`` rows below are those of the first run with the
+track rows, and ``m39`` was killed in the build by hand described above.
+
 .. list-table::
    :header-rows: 1
    :widths: 8 13 10 13 24 22 10
