@@ -4,10 +4,10 @@ Known issues
 Each entry is a known failure, an unmet target or a weakness of the
 verification, with its reason. No test of the regression list fails at
 present (``dv/tests/known_failing.txt`` is empty). Every feature of release
-1.0 and the tau candidates are built. The other later features of the
-requirements are not built yet: the z-vertex association of tracks, the
-track-based isolation, the boosted-tree score and the spy and playback
-buffers.
+1.0, the tau candidates, the z-vertex association of tracks and the
+track-based isolation are built. The other later features of the
+requirements are not built yet: the boosted-tree score and the spy and
+playback buffers.
 
 Targets not yet met or not yet measured
 ---------------------------------------
@@ -103,6 +103,11 @@ Targets not yet met or not yet measured
   was also made before the taus, and the unit's held tau list and the tau
   inputs of its engines are not in it. The condition engine was routed
   again with the taus.
+* In ``eul_trk`` the window sums of the vertex and the isolation sums each
+  take the masked pT of the eight tracks of a row into their total in one
+  cycle (four pair sums, a select and a four-input add), a third exception
+  to the stage rule of the architecture. ``make synth`` gives the window
+  sums as the worst path of the unit before placement.
 * ``eul_csr`` keeps a flip-flop at bit 30 of every bank word whose
   implemented bits do not include bit 30, 39 per bank (``make
   synth-unit UNIT=eul_csr``). Those bits stay 0, which ``csr_copy`` proves,
@@ -214,6 +219,23 @@ Verification gaps
   every calorimeter lane taking part, so those tests run only with that
   configuration. Taus under other calorimeter settings are checked against
   the model alone, in every other test.
+* The isolation sum saturates at 32,767, as the specification says, but
+  the cap cannot be seen at the outputs. Once a sum is capped, ``S`` is at
+  least 31,815, and ``64 * S`` is then above the largest ``iso_frac * E``
+  (1,044,225), so every cap from about 16,300 up gives the same flags. A
+  fault that moves the cap upwards would not be found; a sum that wraps is
+  found by the 80-track case of ``trk_iso``.
+* Where several best matched tracks share the largest pT and all lie on
+  the same side of the isolation set, the specification leaves open which
+  one is taken. The choice changes neither the category nor ``S``, and the
+  model takes the lowest index.
+* The random test ``trk_vertex_iso`` seldom reaches the equality
+  ``64 * S = iso_frac * E``. The directed test ``trk_iso`` places it.
+* The directed track tests (``trk_vertex``, ``trk_assoc``, ``trk_iso``,
+  ``trk_swap``) ask for a record of every tagged crossing and space those
+  crossings at least four apart, because a record of 28 beats leaves the
+  stream every 34 to 35 cycles with ``tready`` held high, and closer
+  spacing fills the derandomizer.
 * Pair conditions with the reserved list codes 5 to 7 are not exercised.
   Only a count condition with code 5 is (``tau_menus``).
 * No proof covers the content of the tau word of a record. The reduced
@@ -254,9 +276,13 @@ Sign-off runs
   with the trigger rules off. The lane lock proof holds the payload at 0
   and leaves out link alignment and bad-phase marks. The ``eul_top``
   assertions run in simulation only (``doc/formal.rst``).
-* One mutant is waived as equivalent without a proof, because it rests on
-  the timing between two units: ``m14`` (load condition of the algorithm
-  result in ``eul_tcs``). A change of that timing can make it visible
+* Two mutants are waived as equivalent without a proof, the two waivers
+  that the requirements allow, so a later survivor needs a test or a
+  proof. ``m14`` (load condition of the algorithm result in ``eul_tcs``)
+  rests on the timing between two units, and a change of that timing can
+  make it visible. ``m41`` (reset value of ``zrow_first_q`` in
+  ``eul_trk``) rests on the row-stream rules at the input of ``eul_trk``,
+  which are asserted in every top-level test but not proved
   (``doc/mutants.rst``).
 * The proofs of ``m09`` and ``m33`` (reset values in ``eul_muo``) assume the
   row-stream rules at the inputs of ``eul_muo``. Those rules are asserted in

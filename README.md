@@ -4,6 +4,7 @@ Eulachon-L1T is a single-chip Level-1 trigger decision processor in
 SystemVerilog for ASAP7 at 400 MHz. Every 25 ns crossing (ten cycles) it takes
 1,280 calorimeter towers, 80 tracks and 16 muons over 76 skewed lanes, finds
 isolated electrons, photons, jets, tau candidates, muons and energy sums,
+finds the primary vertex of the tracks,
 evaluates 64 programmable algorithms, and issues one accept or reject at a
 fixed latency of 96 cycles. Accepted events leave as 28-beat records on a
 64-bit AXI4-Stream master, and an APB4 slave configures the block.
@@ -53,8 +54,14 @@ fixed latency of 96 cycles. Accepted events leave as 28-beat records on a
   isolation, in two candidate sets.
 * Four streaming rank sorters (12 e/gamma, 12 jets, 8 muons, 8 taus), track
   matching with good, mismatch and no-track categories.
-* 128 conditions on 16 engines: object counts of e/gamma, jets, muons and
-  taus, sum bits, and pairs among the four leading objects of two of the
+* Primary vertex of each crossing from a 32-bin z histogram of the track
+  pT, built while the tracks arrive and kept in a register ring beside the
+  track store. Association of tracks with the vertex, chosen per bank for
+  the matching and for the track isolation, and a track-isolation flag for
+  each sorted e/gamma candidate from a second window with the best track's
+  pT taken off.
+* 128 conditions on 16 engines: object counts of e/gamma (with track
+  isolation as a selection bit), jets, muons and taus, sum bits, and pairs among the four leading objects of two of the
   e/gamma, jet and muon lists with delta-eta, delta-phi and
   mass-squared windows from cosh and cos tables. 64 algorithms with truth
   tables, exact fractional prescalers and masks.
@@ -63,7 +70,8 @@ fixed latency of 96 cycles. Accepted events leave as 28-beat records on a
 * 128 rate counters (before and after prescale, counted before the mask and
   the vetoes) in register-file RAM, read through APB under traffic.
 * Eight-record derandomizer with busy at six, AXI4-Stream output of 28-beat
-  records that carry the sorted objects of all four lists.
+  records that carry the sorted objects of all four lists, the track-isolation
+  flags and the vertex.
 * Banks A and B for every register and table, swap at an orbit marker and
   copy of the new active bank into the shadow bank.
 
