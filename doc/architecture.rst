@@ -452,8 +452,9 @@ Least area is the rule for the block. ``make synth`` maps the design onto
 the ASAP7 RVT cells of the slow corner, leaving out the cells that the
 platform keeps out of the OpenROAD flow, and adds up the Liberty areas of
 the standard cells and of the RAM macros in every unit. With pair
-conditions, rate counters and the taus the block comes to 184,873 µm², of
-which 21,948 µm² are 215 RAM macros. Three units take 52% of it:
+conditions, rate counters, the taus and the track vertex and isolation the
+block comes to 190,573 µm², of which 21,948 µm² are 215 RAM macros. Three
+units take 51% of it:
 
 .. list-table::
    :header-rows: 1
@@ -465,23 +466,23 @@ which 21,948 µm² are 215 RAM macros. Three units take 52% of it:
      - Total (µm²)
      - Share of block
    * - ``eul_gdl``
-     - 23,932
-     - 39,927
+     - 23,950
+     - 39,969
      - 6,676
-     - 46,603
-     - 25.2%
+     - 46,644
+     - 24.5%
    * - ``eul_egc``
      - 29,000
      - 26,811
      - 0
      - 26,811
-     - 14.5%
+     - 14.1%
    * - ``eul_cal``
      - 16,456
-     - 20,557
+     - 20,483
      - 2,967
-     - 23,523
-     - 12.7%
+     - 23,450
+     - 12.3%
 
 In ``eul_gdl`` the pair kinematics and the pair slots of the 16 condition
 engines are most of the growth from the earlier 26,492 µm². Each engine
@@ -502,6 +503,21 @@ The taus take 8,659 flip-flops and 9,441 µm² in ``eul_tau`` (4,963 and
 vector, the taus of the trigger vector and the wider list codes of the
 engines add 632 flip-flops to ``eul_gdl``,
 and the two tau registers 46 to ``eul_csr``.
+
+The track vertex, association and isolation add 1,767 flip-flops and
+5,700 µm² to the block against their share of 4,000 flip-flops and
+5,000 µm², almost all of it in ``eul_trk`` (1,629 flip-flops and
+5,620 µm², from 2,934 and 3,649 µm²). The rest is the two track registers
+of each bank in ``eul_csr`` (90 flip-flops), the vertex of each waiting
+crossing in ``eul_daq`` (30) and the vertex of the trigger vector and the
+isolation term of the e/gamma selection in ``eul_gdl`` (18). The 32 window
+sums of the vertex and the 12 isolation sums, each taking the masked pT of
+eight tracks in a cycle, and the second window's compares of the 96 track
+and cluster pairs are most of the growth of ``eul_trk``. The window sums
+add each pair of lanes once and mask the adder inputs, which took the unit
+down from 5,546 µm² more than before to 4,010 µm² in ``make synth-unit
+UNIT=eul_trk``. The same RTL maps to 1,583 µm² more in the whole block
+than alone, for reasons not found.
 
 The engine pair slots are the first place to look for a saving. Streaming
 the pairs of a condition over two engine cycles, or sharing the window
