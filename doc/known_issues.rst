@@ -87,7 +87,7 @@ Targets not yet met or not yet measured
   by ``make synth``. The block total (135,629, with pair conditions,
   rate counters, the taus and the track vertex and isolation) is under the
   limit by 14,371, of which the later features still to be built are
-  planned to take about 6,300.
+  planned to take about 6,200.
 * The track vertex, association and isolation miss their area share:
   ``make synth`` gives them 5,700 µm² (5,620 µm² of it in ``eul_trk``)
   against 5,000 µm². Their 1,767 flip-flops are within the share of 4,000.
