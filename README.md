@@ -102,12 +102,13 @@ the rate counter pipeline of `eul_tcs` have testbenches of their own
 (`dv/lnk`, `dv/srt`, `dv/egc`, `dv/gdl`, `dv/tcs`). The one of `eul_lnk` checks
 all 76 lanes against its own lane reference, written from the specification.
 
-## Release 1.0 and the taus
+## Release 1.0 and the later features
 
-This is release 1.0 of the block with the tau candidates, the first of the
-later features of the requirements, added. The other later features (track
-vertex and association, track isolation, the boosted-tree score, spy and
-playback) are not built. Every feature listed above is built and
+This is release 1.0 of the block with the first three later features of the
+requirements added: the tau candidates, the z-vertex association of tracks
+and the track-based isolation. The track word was revised for them (z0 and
+a compressed pT code). The boosted-tree score and the spy and playback
+buffers are not built. Every feature listed above is built and
 tested at the top level against the reference model. Every unit and sorter
 shape is routed clean at both corners, whole or at the reduced sizes given
 below and in `doc/timing.rst`. The condition table and the reduced whole
@@ -127,17 +128,18 @@ of the layouts and the limits of the checks.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins | at most 100, constant | `make test` |
-| regression | 132 top-level runs of 35 tests on the build with coverage, the harness build, 5 unit testbenches (the sorter's in four shapes) and the model's self-test (`make test-model`): 139 passed, 0 failed | all pass | `make test` |
+| regression | 151 top-level runs of 40 tests on the build with coverage, the harness build, 5 unit testbenches (the sorter's in four shapes) and the model's self-test (`make test-model`): 158 passed, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
-| line and branch coverage, after exclusions | 99.9% of lines (859/860), 100.0% of branches (1,022/1,022); every unit at 90% or above, `eul_tau` at 100% of its 30 lines and 30 branches (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
-| cover points of the test plan | 36 of 36 hit, including a pair condition true, an isolated and a non-isolated tau, a tau at the phi seam, a full tau list with ties and a tau condition true | all hit | `make coverage` |
+| line and branch coverage, after exclusions | 99.9% of lines (897/898), 100.0% of branches (1,064/1,064); every unit at 90% or above, `eul_trk` at 100% of its 74 lines and 84 branches (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
+| cover points of the test plan | 54 of 54 hit, including a pair condition true, an isolated and a non-isolated tau, a tau condition true, vertices at bin 0 and at the upper edge, a window tie, no vertex with tracks, tracks kept out by association alone, the isolation sum saturated, the best track inside and outside the isolation set, an association swap and e/gamma conditions with track isolation true | all hit | `make coverage` |
 | formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | of 34 active rows, 4 of them drawn from `eul_tau`: 30 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 1,412 s on two cores in the last CI run (760 s with a warm compiler cache), every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
 | CI run | 142 passed, 0 failed in 40 min 33 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) beside two layouts and a gate-level build, 1,412 s of it `make mutants` | under an hour on two cores, aim half an hour | `.ci/run` |
-| flip-flops outside RAM macros | 133,862, of which the taus add 9,337 to release 1.0's 124,525 | under 150,000 | `make synth` |
+| flip-flops outside RAM macros | 135,629, of which the taus add 9,337 and the track vertex and isolation 1,767 to release 1.0's 124,525 | under 150,000 | `make synth` |
 | taus against their share | `eul_tau` 4,963 flip-flops and 4,648 µm², the tau sorter 3,696 and 4,794 µm², together 8,659 and 9,441 µm²; the tau list adds 632 flip-flops, 549 µm² of cells and one 82 µm² register-file tile (the wider condition row) to `eul_gdl`, and the tau registers 46 flip-flops to `eul_csr` | taus 10,000 flip-flops (finder 6,000, sorter 4,000) and 14,000 µm²; decision, readout and registers 2,000 and 3,000 µm² for all later features | `make synth` |
-| area | 184,873 µm² (162,926 µm² standard cells, 21,948 µm² in 215 RAM macros) | least area | `make synth` |
-| setup at 2.5 ns before placement, data pins only | met by every unit, least slack 851 ps (`eul_csr`, `paddr_i` to `prdata_o`), `eul_tau` 1,495 ps; buffer trees not counted | 400 MHz | `make synth` |
+| track vertex and isolation against their share | 1,767 flip-flops and 5,700 µm² (`eul_trk` 1,629 and 5,620 µm², `eul_csr` 90, `eul_daq` 30 and `eul_gdl` 18 flip-flops); the area share is missed (`doc/known_issues.rst`); `make synth-unit UNIT=eul_trk` gives the unit 1,628 flip-flops and 4,010 µm² more | 4,000 flip-flops and 5,000 µm² | `make synth` |
+| area | 190,573 µm² (168,625 µm² standard cells, 21,948 µm² in 215 RAM macros) | least area | `make synth` |
+| setup at 2.5 ns before placement, data pins only | met by every unit, least slack 450 ps (`eul_trk`, vertex bin to window sum), `eul_csr` 894 ps; buffer trees not counted | 400 MHz | `make synth` |
 | setup and hold at 2.5 ns, routed | routed clean, setup at WC, hold at BC and WC, no DRC violation, no unrouted net: with the taus, `eul_tau` (+583, +6.5, +79 ps), the tau-shaped `eul_srt` (+1,036.8, +4.0, +75.3), `eul_daq` (+1,093, +2.7, +61), `eul_csr` (+351, +7.2, +84) and one condition engine of `eul_gdl` (+979, +11.1, +91); from release 1.0, `eul_tcs` with its rate counters (+838, +6.9, +70), `eul_trk` (+912, +7.5, +57), the muon-shaped `eul_srt` (+1,169, +10.3, +82), `eul_muo` reduced to 2 of its 4 muon lanes (+213, +9.7, +90), `eul_jet` reduced to 12 of 32 super-tower columns (+883, +3.5, +69), the jet-shaped `eul_srt` reduced to 6 of 12 list entries (+1,053, +8.6, +78), the e/gamma-shaped `eul_srt` reduced to 20 of 32 inputs and 6 of 12 list entries (+1,069, +9.8, +73), `eul_egc` reduced to 4 of 32 blocks (+1,046, +7.1, +75), `eul_lnk` reduced to 16 of 76 lanes (+88, +17.2, +104), `eul_sum` reduced to 4 of 16 column groups, 4 of 16 jet slots and one axis (+481, +6.7, +69), and of `eul_gdl` one algorithm unit (+1,034, +11.2, +85), the algorithm table (+1,019, +8.1, +74), the pair unit reduced to 3 of its 7 lanes (+728, +7.0, +75) and the whole unit reduced to 2 engines, 8 algorithm units and 1 pair lane (+797, +7.8, +7.2), `eul_cal` reduced to 4 of 64 columns (+622, +37.7, +86) and the condition table of `eul_gdl` at the full width of release 1.0 (+583, +28.1, +92), before the tau list code added a 65th tile; reduced sizes in `doc/timing.rst` | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
 | gate-level checks, one unit's netlist at a time | with the taus, `smoke` (339 decisions, 79 records with their tau beats) and the reset check from X pass with the netlist of `eul_tau`, the tau sorter, `eul_jet`, `eul_daq`, `eul_csr` and `eul_gdl` in place of its RTL (peak 0.6 to 6.5 GB); before the taus, `smoke` passed with the netlist of each of the 14 units and shapes in place of its RTL, every netlist built in hierarchical blocks (peak 0.6 to 6.7 GB, builds of 2 to 31 min on a loaded machine; `eul_gdl` with the memory limit raised to 8 GB); reset from X leaves every valid, ready and strobe output known in all 14 (0.2 to 3.9 GB, under 5 min each) (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
 | gate-level checks, whole netlist (1,170,860 cells) | reset from X in Icarus passes: L1A valid and accept, AXI4-Stream valid and last, APB ready and error known in reset and 48 cycles after, ID register read back (compile 4 min 46 s at 13.5 GB, run 4 min 26 s at 5.5 GB); `smoke` has not finished: its Verilator build in 37 blocks built every block and reached 13.9 GB in the run of the top model beside a waiting run of 9.1 GB, and had not ended after more than an hour (`doc/gate_level.rst`), so the unit by unit `smoke` above is the release figure. `make synth` took 17 min 51 s at a peak of 5.5 GB | the netlist passes one top-level test and leaves reset from X with every control output known | `make gls-reset`, `make gls`, `make synth` |
