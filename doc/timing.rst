@@ -150,13 +150,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_gdl_eng``
-     - full, one of the 16 condition engines of ``eul_gdl`` (``Copies 8``), with the tau list
-     - 16,756
-     - 1,667.6
+     - full, one of the 16 condition engines of ``eul_gdl`` (``Copies 8``), with the tau list and the track-isolation bit
+     - 16,508
+     - 1,659.7
      - 0
-     - +978.9
-     - +11.1
-     - +91.2
+     - +821.5
+     - +11.6
+     - +87.8
      - 0
      - 0
    * - ``eul_gdl_tbl``
@@ -353,6 +353,30 @@ could take it. The first detailed route of the tau sorter was stopped by
 the kernel for memory at 13 GB, at 80 percent of its first pass, beside the
 route of ``eul_tau``, and the first route of the engine was ended by hand
 to make room. Both were started again from their global-route databases.
+
+Track vertex and isolation
+~~~~~~~~~~~~~~~~~~~~~~~~~~
+
+With the track vertex, association and isolation, ``eul_trk`` and the
+condition engine, whose e/gamma selection gained the track-isolation bit,
+were taken through the flow again on that RTL:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Wall time, peak memory
+   * - condition engine
+     - ``make pnr UNIT=eul_gdl_eng PARAMS="Copies 8"``
+     - 47 min 41 s, 8.9 GB
+
+The engine is routed clean at both corners (Routed results), at +821.5 ps,
++11.6 ps and +87.8 ps (setup at WC, hold at BC and at WC), with 16,508
+instances. It ran with ``NUM_CORES=2`` beside the ``eul_trk`` run, a
+synthesis run and simulation builds. ``eul_cal`` takes its code decode from
+``eul_pkg`` now, the same function moved from the unit, and its reduced
+layout was not run again.
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
