@@ -131,18 +131,19 @@ Targets not yet met or not yet measured
   crossing. Their update goes from the read data of the register file
   through a 32-bit incrementer into its write port in one cycle. The routed
   ``eul_tcs`` meets setup with +838 ps at WC with this path in it.
-* ``.ci/run`` took 2,433 s (40 min 33 s) on a clean clone with the taus,
-  on two cores of the development machine (``taskset -c 0,1``) with an
-  empty HOME, beside two layouts and the gate-level build of ``eul_gdl`` on
-  the other cores. That is over the aim of half an hour and under the limit
-  of an hour. The run before the taus took 34 min 1 s beside a gate-level
+* ``.ci/run`` took 2,063 s (34 min 23 s) on a clean clone with the track
+  vertex and isolation, on two cores of the development machine
+  (``taskset -c 0,1``) with an empty HOME, beside a layout in detailed
+  routing on the other cores. That is over the aim of half an hour and
+  under the limit of an hour. The run with the taus took 40 min 33 s beside
+  two layouts and a gate-level build, and the run before the taus took 34 min 1 s beside a gate-level
   build, and earlier runs on the same machine took 24 min 51 s (two layouts
   beside it), 37 min 17 s (three layouts) and 67 min 30 s (two layouts, a
   gate-level build and the 13.5 GB Icarus compile of the whole netlist), so
   the time depends on the load of the other cores. ``make mutants`` took
-  1,412 s of the last run, most of that in the cold base build of the mutant
-  harness (505 s) and the proofs of ``m09``, ``m33`` and ``m16`` (684 s,
-  389 s and 335 s). Nearly
+  1,176 s of the last run, most of that in the cold base build of the mutant
+  harness (399 s) and the proofs of ``m09``, ``m33`` and ``m16`` (497 s,
+  272 s and 246 s). Nearly
   all of the ``muo_equiv`` proof time is the base case at its fourth step.
   Depth 3 does not close the induction, and abc pdr and Yices were slower
   than Bitwuzla. ``make test`` builds the harness with coverage from cold,

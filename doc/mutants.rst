@@ -395,7 +395,11 @@ beside a layout, a synthesis run and a gate-level build) ended with 32
 killed, 3 equivalent, 2 survived and 1 waived, with 3 rows removed, in 982 s
 of wall time, of which the cold base build took 248 s. ``m39`` and ``m41``
 survived. ``m39`` was killed by ``trk_assoc/1`` in a build by hand of the
-mutated copy, and ``m41`` is waived.
+mutated copy, and ``m41`` is waived. The ``make mutants`` of the last ``.ci/run``, on
+two cores with a cold compiler cache beside a layout in detailed routing,
+then ended with 33 killed, 3 equivalent, 0 survived and 2 waived, with 3
+rows removed, in 1,176 s. Its base build took 399 s, and ``m09``, ``m16``
+and ``m33`` took 497 s, 246 s and 272 s.
 
 Every mutant that survived its first test was resolved as follows.
 
@@ -532,7 +536,7 @@ harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
 241 s.
 
 The times of the ``eul_trk`` rows below are those of the first run with the
-track rows, and ``m39`` was killed in the build by hand described above.
+track rows, apart from ``m39``, whose time is that of the last ``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -819,7 +823,7 @@ track rows, and ``m39`` was killed in the build by hand described above.
      - ``drop``
      - ``trk_assoc/1``
      - killed (survived ``trk_iso/1`` first)
-     - by hand
+     - 21
    * - ``m40``
      - ``eul_trk``
      - control

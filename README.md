@@ -133,8 +133,8 @@ of the layouts and the limits of the checks.
 | line and branch coverage, after exclusions | 99.9% of lines (897/898), 100.0% of branches (1,064/1,064); every unit at 90% or above, `eul_trk` at 100% of its 74 lines and 84 branches (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
 | cover points of the test plan | 54 of 54 hit, including a pair condition true, an isolated and a non-isolated tau, a tau condition true, vertices at bin 0 and at the upper edge, a window tie, no vertex with tracks, tracks kept out by association alone, the isolation sum saturated, the best track inside and outside the isolation set, an association swap and e/gamma conditions with track isolation true | all hit | `make coverage` |
 | formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
-| mutants (deliberate test bugs on copies of the RTL) | of 34 active rows, 4 of them drawn from `eul_tau`: 30 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 1 waived (`m14`), 0 survived, in 1,412 s on two cores in the last CI run (760 s with a warm compiler cache), every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 142 passed, 0 failed in 40 min 33 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) beside two layouts and a gate-level build, 1,412 s of it `make mutants` | under an hour on two cores, aim half an hour | `.ci/run` |
+| mutants (deliberate test bugs on copies of the RTL) | of 38 active rows, 4 of them drawn from `eul_tau` and 4 from the changed lines of `eul_trk`: 33 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 2 waived (`m14`, `m41`), 0 survived, in 1,176 s on two cores in the last CI run, every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
+| CI run | 161 passed, 0 failed in 34 min 23 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) beside a layout in detailed routing, 1,176 s of it `make mutants` | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 135,629, of which the taus add 9,337 and the track vertex and isolation 1,767 to release 1.0's 124,525 | under 150,000 | `make synth` |
 | taus against their share | `eul_tau` 4,963 flip-flops and 4,648 µm², the tau sorter 3,696 and 4,794 µm², together 8,659 and 9,441 µm²; the tau list adds 632 flip-flops, 549 µm² of cells and one 82 µm² register-file tile (the wider condition row) to `eul_gdl`, and the tau registers 46 flip-flops to `eul_csr` | taus 10,000 flip-flops (finder 6,000, sorter 4,000) and 14,000 µm²; decision, readout and registers 2,000 and 3,000 µm² for all later features | `make synth` |
 | track vertex and isolation against their share | 1,767 flip-flops and 5,700 µm² (`eul_trk` 1,629 and 5,620 µm², `eul_csr` 90, `eul_daq` 30 and `eul_gdl` 18 flip-flops); the area share is missed (`doc/known_issues.rst`); `make synth-unit UNIT=eul_trk` gives the unit 1,628 flip-flops and 4,010 µm² more | 4,000 flip-flops and 5,000 µm² | `make synth` |
