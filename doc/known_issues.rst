@@ -135,12 +135,10 @@ Targets not yet met or not yet measured
   vertex and isolation, on two cores of the development machine
   (``taskset -c 0,1``) with an empty HOME, beside a layout in detailed
   routing on the other cores. That is over the aim of half an hour and
-  under the limit of an hour. The run with the taus took 40 min 33 s beside
-  two layouts and a gate-level build, and the run before the taus took 34 min 1 s beside a gate-level
-  build, and earlier runs on the same machine took 24 min 51 s (two layouts
-  beside it), 37 min 17 s (three layouts) and 67 min 30 s (two layouts, a
-  gate-level build and the 13.5 GB Icarus compile of the whole netlist), so
-  the time depends on the load of the other cores. ``make mutants`` took
+  under the limit of an hour. Earlier runs took 40 min 33 s with the taus
+  (two layouts and a gate-level build beside it), 34 min 1 s before the
+  taus (a gate-level build), and 24 min 51 s, 37 min 17 s and 67 min 30 s
+  before that, so the time depends on the load of the other cores. ``make mutants`` took
   1,176 s of the last run, most of that in the cold base build of the mutant
   harness (399 s) and the proofs of ``m09``, ``m33`` and ``m16`` (497 s,
   272 s and 246 s). Nearly
