@@ -35,11 +35,10 @@ Targets not yet met or not yet measured
   seven lanes, one engine, one algorithm unit and the algorithm table
   routed, which leave out the wiring between them. The e/gamma sorter is
   routed at 20 of its 32 inputs and 6 of its 12 list entries.
-* ``eul_trk`` with the track vertex, association and isolation has not
-  finished its layout (``make pnr UNIT=eul_trk``). The routed figures of
-  ``eul_trk`` are those of release 1.0. The new run reached detailed
-  routing at a peak above 20 GB, twice that of release 1.0, so it cannot
-  share the build machine with another detailed route.
+* The detailed route of ``eul_trk`` with the track vertex and isolation
+  (78,795 instances) peaked at 21.9 GB, more than twice that of release
+  1.0, so it cannot share the build machine with another detailed route.
+  Its hold slack at BC is +2.3 ps of the 15 ps margin.
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
   are every unit and sorter shape, whole or at the reduced sizes that the
   README names: ``eul_tcs``, ``eul_daq``, ``eul_trk``, ``eul_csr``,

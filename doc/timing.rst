@@ -180,13 +180,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_trk``
-     - full
-     - 34,782
-     - 4,214.7
+     - full, with the track vertex and isolation
+     - 78,795
+     - 9,322.2
      - 936.3
-     - +911.7
-     - +7.5
-     - +56.7
+     - +566.5
+     - +2.3
+     - +72.5
      - 0
      - 0
    * - ``eul_gdl_pair``
@@ -367,10 +367,21 @@ were taken through the flow again on that RTL:
    * - Run
      - Command
      - Wall time, peak memory
+   * - ``eul_trk``
+     - ``make pnr UNIT=eul_trk``
+     - 1 h 39 min, 21.9 GB
    * - condition engine
      - ``make pnr UNIT=eul_gdl_eng PARAMS="Copies 8"``
      - 47 min 41 s, 8.9 GB
 
+``eul_trk`` is routed clean at both corners at +566.5 ps, +2.3 ps and
++72.5 ps (setup at WC, hold at BC and at WC), with 78,795 instances, 9,322.2
+µm² of standard cells and its four register-file tiles. It is past the
+40,000 cells at which a unit may be run reduced, and it was run whole with
+``NUM_CORES=3``. Detailed routing took 1 h 14 min at the peak of 21.9 GB,
+with the rest of the machine kept to one simulation run at a time. A first
+run on an earlier version of the RTL, before the window and isolation sums
+were made smaller, was stopped in detailed routing and is not counted.
 The engine is routed clean at both corners (Routed results), at +821.5 ps,
 +11.6 ps and +87.8 ps (setup at WC, hold at BC and at WC), with 16,508
 instances. It ran with ``NUM_CORES=2`` beside the ``eul_trk`` run, a
@@ -400,7 +411,7 @@ detailed routing. It has 2,205 pins, and its die comes from the 15 percent
 core utilization that ``syn/config.mk`` sets for ``eul_gdl_tbl`` because of
 the condition table's pins. The reduced ``eul_jet``
 (23,861 cells after synthesis) took 1 h 43 min at a peak of 8.8 GB. The
-full ``eul_trk`` (30,176 cells after synthesis) took 2 h 37 min of running
+full ``eul_trk`` of release 1.0 (30,176 cells after synthesis) took 2 h 37 min of running
 time at a peak of 9.9 GB, of which detailed routing took 1 h 40 min. It was
 held for 21 minutes during global routing to keep the machine's memory
 free for the other runs. Each of these runs used ``NUM_CORES=3`` (the table
@@ -1091,8 +1102,10 @@ reaches the macro 301 ps after the edge, later than the 300 ps minimum input
 delay plus about 94 ps of buffers, so these paths are worst at the slow
 corner. The hold repair of the earlier settings did not close them: eight
 endpoints remained between −5.1 and −7.2 ps after clock tree synthesis.
-With the hold buffers and the 15 ps margin, the routed ``eul_trk`` meets
-hold with +56.7 ps at WC and +7.5 ps at BC.
+With the hold buffers and the 15 ps margin, the routed ``eul_trk`` of
+release 1.0 met hold with +56.7 ps at WC and +7.5 ps at BC, and with the
+track vertex and isolation it meets hold with +72.5 ps at WC and +2.3 ps
+at BC.
 
 Unit settings
 -------------
