@@ -115,12 +115,14 @@ below and in `doc/timing.rst`. The condition table and the reduced whole
 `eul_gdl` were routed before the tau list was added to that unit, and have
 not been routed again (`doc/known_issues.rst`). Every unit's netlist passes the `smoke` test
 in place of its RTL and leaves reset from X with its control outputs known,
-and the whole netlist of release 1.0 passes the reset check. With the taus,
-the new and changed units were checked again at gate level one at a time,
-and the whole netlist was synthesized but not checked. The
+and the whole netlist of release 1.0 passes the reset check. With the taus
+and again with the track vertex and isolation, the new and changed units
+were checked again at gate level one at a time (not `eul_gdl` the second
+time), and the whole netlist was synthesized but not checked. The
 gate-level `smoke` figure of the release is that unit by unit check, because the build of the whole
 netlist for `smoke` has not finished (below). `doc/known_issues.rst` lists
-no data corruption and no hang. It lists unmet targets, the reduced sizes
+no data corruption and no hang. It lists unmet targets (among them the
+area share of the track vertex and isolation), the reduced sizes
 of the layouts and the limits of the checks.
 
 ## Measured results
