@@ -256,6 +256,24 @@ Tracks tracks_seen(const Event& event, const std::bitset<kLanes>& taking_part) {
   return tracks;
 }
 
+uint32_t TrackSettings::window_word() const {
+  return (deta << EUL_TRK_WINDOW_DETA_SHIFT) | (dphi << EUL_TRK_WINDOW_DPHI_SHIFT) |
+         (qmin << EUL_TRK_WINDOW_QMIN_SHIFT);
+}
+
+uint32_t TrackSettings::ratio_word() const { return (ratio_lo << EUL_TRK_RATIO_LO_SHIFT) | (ratio_hi << EUL_TRK_RATIO_HI_SHIFT); }
+
+uint32_t TrackSettings::vtx_word() const {
+  return (vtx_pt_max << EUL_TRK_VTX_PT_MAX_SHIFT) | (vtx_qmin << EUL_TRK_VTX_QMIN_SHIFT) |
+         (vtx_dz << EUL_TRK_VTX_DZ_SHIFT) | (assoc_match ? EUL_TRK_VTX_ASSOC_MATCH : 0u) |
+         (assoc_iso ? EUL_TRK_VTX_ASSOC_ISO : 0u);
+}
+
+uint32_t TrackSettings::iso_word() const {
+  return (iso_deta << EUL_TRK_ISO_DETA_SHIFT) | (iso_dphi << EUL_TRK_ISO_DPHI_SHIFT) |
+         (iso_qmin << EUL_TRK_ISO_QMIN_SHIFT) | (iso_frac << EUL_TRK_ISO_FRAC_SHIFT);
+}
+
 ZVertex find_vertex(const Tracks& tracks, const TrackSettings& cfg) {
   std::array<uint64_t, 34> h{};   // bins -1 to 32
   for (const Track& t : tracks)

@@ -16,6 +16,12 @@ struct TrackSettings {
   unsigned vtx_pt_max = 1023, vtx_qmin = 0, vtx_dz = 2;
   bool assoc_match = false, assoc_iso = false;
   unsigned iso_deta = 8, iso_dphi = 8, iso_qmin = 0, iso_frac = 16;
+
+  // the four bank registers that hold them
+  uint32_t window_word() const;
+  uint32_t ratio_word() const;
+  uint32_t vtx_word() const;
+  uint32_t iso_word() const;
 };
 
 // harness copy of one configuration bank, kept from its own APB writes

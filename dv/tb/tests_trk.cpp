@@ -15,98 +15,7 @@
 
 namespace tb {
 
-uint32_t TrkSet::window_word() const {
-  return (deta << EUL_TRK_WINDOW_DETA_SHIFT) | (dphi << EUL_TRK_WINDOW_DPHI_SHIFT) |
-         (qmin << EUL_TRK_WINDOW_QMIN_SHIFT);
-}
-
-uint32_t TrkSet::ratio_word() const { return (ratio_lo << EUL_TRK_RATIO_LO_SHIFT) | (ratio_hi << EUL_TRK_RATIO_HI_SHIFT); }
-
-uint32_t TrkSet::vtx_word() const {
-  return (vtx_pt_max << EUL_TRK_VTX_PT_MAX_SHIFT) | (vtx_qmin << EUL_TRK_VTX_QMIN_SHIFT) |
-         (vtx_dz << EUL_TRK_VTX_DZ_SHIFT) | (assoc_match ? EUL_TRK_VTX_ASSOC_MATCH : 0u) |
-         (assoc_iso ? EUL_TRK_VTX_ASSOC_ISO : 0u);
-}
-
-uint32_t TrkSet::iso_word() const {
-  return (iso_deta << EUL_TRK_ISO_DETA_SHIFT) | (iso_dphi << EUL_TRK_ISO_DPHI_SHIFT) |
-         (iso_qmin << EUL_TRK_ISO_QMIN_SHIFT) | (iso_frac << EUL_TRK_ISO_FRAC_SHIFT);
-}
-
-unsigned phi_gap(unsigned a, unsigned b) {
-  unsigned up = (a - b) & 0xFFu, down = (b - a) & 0xFFu;
-  return std::min(up, down);
-}
-
-XingVertex primary_vertex(const Tracks& tracks, const TrkSet& cfg) {
-  uint64_t h[34] = {};
-  for (const Track& t : tracks)
-    if (t.valid && t.quality >= cfg.vtx_qmin) h[t.bin() + 1] += std::min(t.pt(), cfg.vtx_pt_max);
-  XingVertex v;
-  uint64_t largest = 0;
-  for (unsigned m = 0; m < 32; ++m) {
-    uint64_t w = h[m] + h[m + 1] + h[m + 2];
-    if (w > largest) {
-      largest = w;
-      v.bin = m;
-    }
-  }
-  v.found = largest > 0;
-  if (!v.found) v.bin = 0;
-  return v;
-}
-
-bool associated(const Track& t, const XingVertex& v, const TrkSet& cfg) {
-  int d = static_cast<int>(t.bin()) - static_cast<int>(v.bin);
-  return v.found && std::abs(d) <= static_cast<int>(cfg.vtx_dz);
-}
-
-namespace {
-
-bool near_centre(const Track& t, int ring, int col, unsigned deta, unsigned dphi) {
-  int de = static_cast<int>(t.eta) - (4 * ring + 2);
-  return std::abs(de) <= static_cast<int>(deta) && phi_gap(t.phi, static_cast<unsigned>(4 * col + 2)) <= dphi;
-}
-
-}  // namespace
-
-bool in_match_window(const Track& t, int ring, int col, const XingVertex& v, const TrkSet& cfg) {
-  return t.valid && t.quality >= cfg.qmin && near_centre(t, ring, col, cfg.deta, cfg.dphi) &&
-         (!cfg.assoc_match || associated(t, v, cfg));
-}
-
-bool in_isolation_set(const Track& t, int ring, int col, const XingVertex& v, const TrkSet& cfg) {
-  return t.valid && t.quality >= cfg.iso_qmin && near_centre(t, ring, col, cfg.iso_deta, cfg.iso_dphi) &&
-         (!cfg.assoc_iso || associated(t, v, cfg));
-}
-
-ClusterMatch match_cluster(int ring, int col, unsigned et, const Tracks& tracks, const XingVertex& v, const TrkSet& cfg) {
-  ClusterMatch m;
-  unsigned best_pt = 0;
-  bool best_iso = false;
-  uint64_t sum = 0;
-  for (int i = 0; i < kTracks; ++i) {
-    const Track& t = tracks[i];
-    bool iso = in_isolation_set(t, ring, col, v, cfg);
-    if (iso) sum += t.pt();
-    if (!in_match_window(t, ring, col, v, cfg)) continue;
-    if (m.best < 0 || t.pt() > best_pt || (t.pt() == best_pt && iso && !best_iso)) {
-      m.best = i;
-      best_pt = t.pt();
-      best_iso = iso;
-    }
-  }
-  if (m.best >= 0) {
-    bool good = 16 * best_pt >= cfg.ratio_lo * et && 16 * best_pt <= cfg.ratio_hi * et;
-    m.cat = good ? 1 : 2;
-  }
-  m.total = static_cast<unsigned>(std::min<uint64_t>(sum, 32767));
-  m.rest = m.total - (m.best >= 0 && best_iso ? best_pt : 0);
-  m.iso = 64ull * m.rest <= static_cast<uint64_t>(cfg.iso_frac) * et;
-  return m;
-}
-
-void write_trk(Env& env, const TrkSet& cfg) {
+void write_trk(Env& env, const TrackSettings& cfg) {
   env.write_ok(EUL_SHADOW(EUL_BANK_TRK_WINDOW), cfg.window_word());
   env.write_ok(EUL_SHADOW(EUL_BANK_TRK_RATIO), cfg.ratio_word());
   env.write_ok(EUL_SHADOW(EUL_BANK_TRK_VTX), cfg.vtx_word());
@@ -277,12 +186,12 @@ class TrkBench {
  public:
   TrkBench(Env& env, std::vector<std::string> names) : env_(env), names_(std::move(names)), recorded_(names_.size()) {}
 
-  std::vector<std::pair<uint64_t, TrkSet>> timeline;   // first crossing by grid index, settings from it on
+  std::vector<std::pair<uint64_t, TrackSettings>> timeline;   // first crossing by grid index, settings from it on
   std::map<uint64_t, Plan> plans;
   std::function<void(const RecordBeats&, uint64_t, const std::vector<EgEntry>&)> on_entries;
 
-  const TrkSet& cfg_at(uint64_t n) const {
-    const TrkSet* c = &timeline.front().second;
+  const TrackSettings& cfg_at(uint64_t n) const {
+    const TrackSettings* c = &timeline.front().second;
     for (auto& t : timeline)
       if (n >= t.first) c = &t.second;
     return *c;
@@ -345,8 +254,8 @@ class TrkBench {
     Tracks tracks = ev->tracks;
     for (int i = 0; i < kTracks; ++i)
       if (!((lanes->second >> (i / 10)) & 1u)) tracks[i].valid = false;
-    const TrkSet& cfg = cfg_at(n);
-    XingVertex v = primary_vertex(tracks, cfg);
+    const TrackSettings& cfg = cfg_at(n);
+    ZVertex v = find_vertex(tracks, cfg);
     bool found = (r[3] >> 29) & 1u;
     unsigned bin = (r[3] >> 24) & 31u;
     env_.expect(found == v.found, n, "record vertex found", v.found, found);
@@ -361,15 +270,15 @@ class TrkBench {
       e.ring = static_cast<int>((w >> 24) & 31u);
       e.col = static_cast<int>((w >> 18) & 63u);
       e.et = w & 0xFFFu;
-      ClusterMatch m = match_cluster(e.ring, e.col, e.et, tracks, v, cfg);
+      EgTrackMatch m = match_tracks(true, e.ring, e.col, e.et, tracks, v, cfg);
       e.cat = m.cat;
-      e.iso = m.iso;
+      e.iso = m.trk_iso;
       std::string where = " of e/gamma " + std::to_string(i) + at_cluster(e.ring, e.col);
       env_.expect(((w >> 29) & 3u) == m.cat, n, "record category" + where, m.cat, (w >> 29) & 3u);
-      env_.expect(((w >> 17) & 1u) == m.iso, n, "record track isolation" + where, m.iso, (w >> 17) & 1u);
+      env_.expect(((w >> 17) & 1u) == m.trk_iso, n, "record track isolation" + where, m.trk_iso, (w >> 17) & 1u);
       ++entries_;
       ++cats_[m.cat];
-      isolated_ += m.iso;
+      isolated_ += m.trk_iso;
     }
 
     auto it = plans.find(n);
@@ -415,7 +324,7 @@ class TrkBench {
 };
 
 // swap at a marker of random phase
-uint64_t swap_in(Env& env, TrkBench& bench, const TrkSet& cfg) {
+uint64_t swap_in(Env& env, TrkBench& bench, const TrackSettings& cfg) {
   write_trk(env, cfg);
   env.write_ok(EUL_REG_CTRL, EUL_CTRL_SWAP);
   uint64_t marker = env.next_grid(env.now() + 20, static_cast<int>(env.gen.uniform(0, 9)));
@@ -425,7 +334,7 @@ uint64_t swap_in(Env& env, TrkBench& bench, const TrkSet& cfg) {
   return n;
 }
 
-void expect_active(Env& env, const TrkSet& cfg, const std::string& when) {
+void expect_active(Env& env, const TrackSettings& cfg, const std::string& when) {
   const std::pair<uint32_t, uint32_t> regs[] = {{EUL_BANK_TRK_WINDOW, cfg.window_word()},
                                                 {EUL_BANK_TRK_VTX, cfg.vtx_word()},
                                                 {EUL_BANK_TRK_ISO, cfg.iso_word()}};
@@ -442,7 +351,7 @@ void expect_active(Env& env, const TrkSet& cfg, const std::string& when) {
 void test_trk_vertex(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
-  TrkSet cfg;
+  TrackSettings cfg;
   cfg.vtx_pt_max = g.uniform(150, 400);
   cfg.vtx_qmin = g.uniform(1, 3);
   enum Kind { at_2, at_28, at_0, bin_31, tie, above, saturation, quality, none, lone, noise, kinds };
@@ -526,9 +435,9 @@ void test_trk_vertex(Env& env) {
         add(ev, b, x, counted());
         add(ev, b, x, counted());
         p.vertex = b - 1;
-        TrkSet open = cfg;
+        TrackSettings open = cfg;
         open.vtx_pt_max = 1023;
-        XingVertex raw = primary_vertex(ev.tracks, open);
+        ZVertex raw = find_vertex(ev.tracks, open);
         env.expect(raw.found && static_cast<int>(raw.bin) == a - 1, n, "saturation case without the clamp", a - 1,
                    raw.bin);
         break;
@@ -546,9 +455,9 @@ void test_trk_vertex(Env& env) {
         }
         add(ev, b, exact_above(x + g.uniform(1, 40)), q - 1);
         p.vertex = a - 1;
-        TrkSet lower = cfg;
+        TrackSettings lower = cfg;
         lower.vtx_qmin = q - 1;
-        XingVertex wider = primary_vertex(ev.tracks, lower);
+        ZVertex wider = find_vertex(ev.tracks, lower);
         env.expect(wider.found && static_cast<int>(wider.bin) == b - 1, n, "quality case one below the cut", b - 1,
                    wider.bin);
         break;
@@ -599,7 +508,7 @@ void test_trk_vertex(Env& env) {
 void test_trk_assoc(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
-  TrkSet cfg;
+  TrackSettings cfg;
   cfg.vtx_qmin = 1;
   cfg.vtx_dz = g.uniform(1, 5);
   cfg.deta = g.uniform(3, 5);
@@ -723,7 +632,7 @@ void test_trk_assoc(Env& env) {
   bench.on_entries = [&](const RecordBeats&, uint64_t n, const std::vector<EgEntry>&) {
     auto it = bench.plans.find(n);
     if (it == bench.plans.end()) return;
-    const TrkSet& c = bench.cfg_at(n);
+    const TrackSettings& c = bench.cfg_at(n);
     auto& row = by_setting[{c.assoc_match, c.assoc_iso}];
     row.resize(kinds);
     ++row[it->second.kind];
@@ -764,7 +673,7 @@ void test_trk_assoc(Env& env) {
 void test_trk_iso(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
-  TrkSet cfg;
+  TrackSettings cfg;
   // matching reaches further in eta and isolation further in phi, so each has a region of its own
   cfg.deta = g.uniform(5, 8);
   cfg.iso_deta = g.uniform(1, cfg.deta - 2);
@@ -1018,7 +927,7 @@ void test_trk_iso(Env& env) {
 void test_trk_swap(Env& env) {
   Gen& g = env.gen;
   random_skews(env, 0, 12);
-  TrkSet cfg;
+  TrackSettings cfg;
   cfg.vtx_qmin = 1;
   cfg.vtx_dz = g.uniform(1, 4);
   enum Kind { edge, mixed, kinds };

@@ -93,7 +93,7 @@ no wait state.
 | `tests.cpp` | the named tests and the test table |
 | `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window and tau registers, the rise of trigger-enable |
 | `tests_tau.cpp` | tau showers, corner cases and tau conditions against the generator's truth |
-| `tests_trk.cpp` | vertex, association and track isolation against the harness's own calculation from the generated tracks |
+| `tests_trk.cpp` | vertex, association and track isolation against the track reference of `ref.cpp`, with the values each placed case implies |
 | `tests_vertex.cpp` | primary and pile-up vertices, track isolation and e/gamma conditions with selection bit 3 |
 | `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
