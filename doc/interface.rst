@@ -731,6 +731,95 @@ is in the set, ``S = T - pT`` of that track, and otherwise ``S = T``. The
 entry is track-isolated when ``64 * S <= iso_frac * E``. An invalid list
 entry is not track-isolated.
 
+Boosted-tree score
+------------------
+
+Every crossing gets one score from 16 boosted decision trees evaluated on
+the leading objects of its four sorted lists, with the trees of the
+crossing's own bank.
+
+Features
+~~~~~~~~
+
+There are 64 feature indices. Index ``f = 12L + 3e + q``, for ``f`` from 0
+to 47, is quantity ``q`` of entry ``e`` (0 to 3) of sorted list ``L``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - List ``L``
+     - Indices
+     - ``q = 0``
+     - ``q = 1``
+     - ``q = 2``
+   * - 0, e/gamma
+     - 0 to 11
+     - ET (0 to 4095)
+     - ring (0 to 19)
+     - column (0 to 63)
+   * - 1, jets
+     - 12 to 23
+     - ET (0 to 65535)
+     - eta ``i`` (0 to 9)
+     - phi ``j`` (0 to 31)
+   * - 2, muons
+     - 24 to 35
+     - pT (0 to 511)
+     - eta, quarter rings (0 to 127)
+     - phi, quarter columns (0 to 255)
+   * - 3, taus
+     - 36 to 47
+     - ET (0 to 16383)
+     - eta, row (0 to 9)
+     - phi, column (0 to 31)
+
+So ET of e/gamma entry 2 is index 6, and phi of tau entry 3 is index 47.
+Each feature is the field as the record carries it, zero-extended to 16
+bits. The e/gamma entries are those of the sorted list, whatever their track
+category. An invalid entry reads 0 in all three of its features, and indices
+48 to 63 always read 0.
+
+Trees
+~~~~~
+
+Each tree ``t`` (0 to 15) has 15 nodes ``n`` (0 to 14) and 16 leaves ``k``
+(0 to 15). Node ``n`` has a 6-bit feature index ``f[n]`` and a 16-bit
+unsigned threshold ``thr[n]``, and its decision is
+
+``d[n] = 1`` when ``x[f[n]] >= thr[n]``, and ``d[n] = 0`` otherwise,
+
+so a feature equal to the threshold takes the ``d = 1`` side. Nodes are
+numbered level by level: node 0 is the root, and the children of node ``n``
+are ``2n+1`` (taken when ``d[n] = 0``) and ``2n+2`` (taken when
+``d[n] = 1``). The path visits four nodes ``n0 = 0``, ``n1 = 1 + d[n0]``,
+``n2 = 2n1 + 1 + d[n1]`` and ``n3 = 2n2 + 1 + d[n2]``, and reaches leaf
+
+``k = 8 d[n0] + 4 d[n1] + 2 d[n2] + d[n3]`` (equal to ``2n3 + 1 + d[n3] - 15``).
+
+Every tree is evaluated at full depth. A node with threshold 0 always takes
+the ``d = 1`` side, because every feature is at least 0, and a node with a
+feature index from 48 to 63 and a threshold above 0 always takes the
+``d = 0`` side. A tree of depth ``m`` below 4 is therefore written with its
+``m`` upper levels as intended, every node of levels ``m`` to 3 at threshold
+0, and the value of the leaf reached after ``m`` decisions ``d0`` to
+``d(m-1)`` written at ``k = (sum of d_i * 2^(3-i)) + 2^(4-m) - 1``, the
+leaf reached when all lower nodes take ``d = 1``. Depth 0 is a constant in
+leaf 15.
+
+A leaf holds a signed 12-bit value (-2048 to 2047).
+
+Score
+~~~~~
+
+The score is the sum of the 16 leaves that the crossing reaches, one per
+tree, as a signed 16-bit value. It lies from -32768 to 32752, so it never
+overflows. After reset every node and leaf reads 0, every path reaches leaf
+15 and the score is 0.
+
+The score is computed for every crossing, including those with
+trigger-enable low. It is used by the score condition and carried in the
+record.
+
 Decision
 --------
 
@@ -747,8 +836,8 @@ which are also the cuts of the first leg of a pair condition.
    * - Bits
      - Field
    * - ``[2:0]``
-     - type: 0 false, 1 object count, 2 sum bit, 3 true, 4 pair, 5 to 7
-       reserved (false)
+     - type: 0 false, 1 object count, 2 sum bit, 3 true, 4 pair, 5 score,
+       6 and 7 reserved (false)
    * - ``{[52], [4:3]}``
      - list A: 0 e/gamma, 1 jet, 2 muon, 3 none, 4 tau, 5 to 7 reserved
        (none)
@@ -766,6 +855,8 @@ which are also the cuts of the first leg of a pair condition.
      - count: minimum count
    * - ``[7:3]``
      - sum bit: index of the threshold bit
+   * - ``[20:5]``
+     - score: threshold, signed (two's complement)
    * - ``{[53], [48:47]}``
      - pair: list B, coded as list A
    * - ``[49]``, ``[50]``, ``[51]``
@@ -803,6 +894,11 @@ or 5 to 7 has no objects. The sum bit type reads its index from bits
 
 An object count condition is true when the number of objects of the whole
 sorted list A that pass list A's cuts is at least the minimum count.
+
+A score condition is true when the crossing's score is at least the signed
+threshold in bits ``[20:5]``, compared as signed 16-bit values. It ignores
+every other field of the word, so a threshold of -32768 makes it true for
+every crossing.
 
 Pair conditions
 ~~~~~~~~~~~~~~~
@@ -924,8 +1020,8 @@ pending.
 Readout
 -------
 
-Every accepted crossing yields one record of 28 beats on the AXI4-Stream
-master, in the order of the accepts. ``m_axis_tlast_o`` is high on beat 27
+Every accepted crossing yields one record of 29 beats on the AXI4-Stream
+master, in the order of the accepts. ``m_axis_tlast_o`` is high on beat 28
 only. There is no ``tkeep`` or ``tstrb``. Once ``m_axis_tvalid_o`` is high it
 stays high with stable data until the beat is transferred.
 
@@ -988,6 +1084,9 @@ stays high with stable data until the beat is transferred.
      - 
      - sorted taus, entry ``2b`` in ``[31:0]`` and ``2b+1`` in
        ``[63:32]`` of beat ``24+b``
+   * - 28
+     - ``[15:0]``
+     - boosted-tree score, signed
 
 Unused bits are 0. Object words:
 
@@ -1266,6 +1365,17 @@ setup phase, including one made in the first cycle after reset.
      - algorithm ``a`` at ``w = 4a + j``: ``j=0``: ``[6:0]`` c0,
        ``[14:8]`` c1, ``[22:16]`` c2, ``[30:24]`` c3; ``j=1``: ``[6:0]``
        veto; ``j=2``: truth table; ``j=3``: ``[23:0]`` prescale ``P``
+   * - 0x7400 + 4w
+     - ``BDT_NODE``
+     - 256
+     - node ``n`` of tree ``t`` at ``w = 16t + n``: ``[15:0]`` threshold,
+       ``[21:16]`` feature index; words with ``n = 15`` are reserved, read
+       as 0 and ignore writes
+   * - 0x7800 + 4w
+     - ``BDT_LEAF``
+     - 256
+     - leaf ``k`` of tree ``t`` at ``w = 16t + k``: ``[11:0]`` value, two's
+       complement; bits ``[31:12]`` read as 0
 
 The rate counters are not configuration, so they have no banks. They sit
 outside the bank windows and are read-only:
@@ -1310,9 +1420,9 @@ Requests that meet
 ------------------
 
 * APB against the pipeline on a table: the pipeline reads the active bank
-  and APB reaches the shadow bank. An access to ``GDL_COND`` or
-  ``GDL_ALGO`` can wait for the pipeline's reads of the crossing, and still
-  completes within the 32 cycles stated under Tables.
+  and APB reaches the shadow bank. An access to ``GDL_COND``, ``GDL_ALGO``,
+  ``BDT_NODE`` or ``BDT_LEAF`` can wait for the pipeline's reads of the
+  crossing, and still completes within the 32 cycles stated under Tables.
 * A swap against a write: writes during a pending swap end in an error, so
   they cannot race the copy.
 * A lane error clear against a new error on the same lane: the error wins.

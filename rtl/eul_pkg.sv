@@ -73,8 +73,21 @@ package eul_pkg;
   localparam int unsigned NumRules = 4;
   localparam int unsigned PrescaleW = 24;
 
+  // boosted-tree score
+  localparam int unsigned NumTrees = 16;
+  localparam int unsigned TreeLanes = 2;
+  localparam int unsigned TreeDepth = 4;
+  localparam int unsigned TreeNodes = (1 << TreeDepth) - 1;
+  localparam int unsigned TreeLeaves = 1 << TreeDepth;
+  localparam int unsigned FeatIdxW = 6;
+  localparam int unsigned FeatW = 16;
+  localparam int unsigned NumFeatures = 48;
+  localparam int unsigned FeatEntries = 4;
+  localparam int unsigned LeafW = 12;
+  localparam int unsigned ScoreW = 16;
+
   // readout
-  localparam int unsigned RecordBeats = 28;
+  localparam int unsigned RecordBeats = 29;
   localparam int unsigned NumRecords = 8;
   localparam int unsigned BusyRecords = 6;
   localparam int unsigned NumSlots = 12;
@@ -97,6 +110,7 @@ package eul_pkg;
   localparam int unsigned TJetSorted = 60;
   localparam int unsigned TSums = 62;
   localparam int unsigned TEgCat = 71;
+  localparam int unsigned TScore = 71;
   localparam int unsigned TVector = 72;
   localparam int unsigned TAlgo = 88;
   localparam int unsigned L1aLatency = 96;
@@ -299,6 +313,13 @@ package eul_pkg;
     tau_t [NumTauSorted-1:0] tau;
   } tau_list_t;
 
+  // score of the boosted trees, one per crossing
+  typedef struct packed {
+    logic valid;
+    tag_t tag;
+    logic signed [ScoreW-1:0] score;
+  } score_t;
+
   // threshold bits: [7:0] ET, [15:8] HT, [23:16] MET squared, [31:24] MHT squared
   typedef struct packed {
     logic valid;
@@ -321,6 +342,7 @@ package eul_pkg;
     tau_t [NumTauSorted-1:0] tau;
     vtx_t vtx;
     sums_t sums;
+    logic signed [ScoreW-1:0] score;
   } tvec_t;
 
   typedef struct packed {
