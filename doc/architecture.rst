@@ -67,6 +67,10 @@ Units
        categories, association and track isolation
      - track ring in a 1R1W RAM, vertex ring in registers
      - 7k, and 4k for the vertex and isolation
+   * - ``eul_bdt``
+     - boosted-tree score of the leading objects, two tree lanes
+     - tree table, both banks in one RAM
+     - 3.5k
    * - ``eul_gdl``
      - pair kinematics of the leading objects, 128 conditions on 16
        engines, 64 algorithms, prescalers, mask, final OR
@@ -153,7 +157,13 @@ them.
      - 62
    * - vertex of the crossing in the vertex ring
      - 30
+   * - tree table rows read for the score
+     - 58 to 65
+   * - features of the score registered
+     - 61
    * - e/gamma with track categories and isolation, and the vertex
+     - 71
+   * - score to ``eul_gdl``
      - 71
    * - trigger vector to ``eul_daq``
      - 72
@@ -201,8 +211,11 @@ Storage
    * - condition and algorithm tables
      - 16 rows (8 per bank), one row per engine cycle
      - 65 and 16 ``fakeregfile_32x46`` tiles, both banks in each
+   * - tree table
+     - 16 rows (8 per bank) of two trees, 1,044 bits
+     - 23 ``fakeregfile_32x46`` tiles, both banks
    * - slots and records
-     - twelve slots of eight 256-bit words, seven used by a record
+     - twelve slots of eight 256-bit words, a record using seven and one beat of the eighth
      - two ``fakeram7_64x256``
    * - rate counters
      - 8 rows of sixteen 32-bit counters, one row per update cycle
@@ -299,6 +312,54 @@ each entry, and an assertion checks it against the replayed crossing.
 The best track is chosen on a key with the matching flag above the pT and
 the isolation flag below it, so a track of the isolation set wins a pT
 tie and its pT is added back to the margin ``iso_frac * E - 64 * T``.
+
+Boosted-tree score
+------------------
+
+``eul_bdt`` evaluates the 16 trees of a crossing on two tree lanes, one tree
+per lane and cycle for eight cycles, with no data-dependent walk. Every node
+of a tree is compared in the same cycle, and the path only selects the leaf.
+
+The features come from the four sorted lists, which arrive at different
+cycles and are replaced by the next crossing's lists ten cycles later. The
+leading four entries of the e/gamma and tau lists (cycle 55) are held once.
+The muons (cycle 46) are held twice, because the next crossing's muons
+arrive in cycle 56, before the features are taken. When the jets arrive in
+cycle 60 the 48 features are registered, invalid entries as 0, and an
+assertion checks that every held list carries the jets' tag.
+
+The tree table holds one row per pair of trees, tree ``2r`` for lane 0 and
+tree ``2r + 1`` for lane 1, with 15 nodes of 22 bits and 16 leaves of 12
+bits for each. It is the table module of ``eul_gdl``, so it has the same
+clear after reset, word access in the cycles that the pipeline leaves free
+and copy after a swap. Row ``r`` is requested in cycle 58 + ``r`` in the
+crossing's bank.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Lane stage
+     - Cycle for row ``r``
+     - Work
+   * - row
+     - 61 + ``r``
+     - the table row, registered; the leaves are kept for one more cycle
+   * - node
+     - 62 + ``r``
+     - for each of the 15 nodes, the 48-way feature select and the compare
+       with the threshold
+   * - leaf
+     - 63 + ``r``
+     - the leaf index from the four compares on the path, and the 16-way
+       leaf select
+   * - sum
+     - 64 + ``r``
+     - both lanes' leaves added to the score
+
+The score of the last pair of trees is complete in cycle 71, and
+``eul_gdl`` takes it into the trigger vector with the categorized e/gamma
+list. The feature select and the leaf select sit in different stages,
+because each is the deepest logic of its stage.
 
 Decision
 --------
@@ -504,20 +565,19 @@ vector, the taus of the trigger vector and the wider list codes of the
 engines add 632 flip-flops to ``eul_gdl``,
 and the two tau registers 46 to ``eul_csr``.
 
-The track vertex, association and isolation add 1,767 flip-flops and
-5,700 µm² to the block against their share of 4,000 flip-flops and
-5,000 µm², almost all of it in ``eul_trk`` (1,629 flip-flops and
-5,620 µm², from 2,934 and 3,649 µm²). The rest is the two track registers
-of each bank in ``eul_csr`` (90 flip-flops), the vertex of each waiting
-crossing in ``eul_daq`` (30) and the vertex of the trigger vector and the
-isolation term of the e/gamma selection in ``eul_gdl`` (18). The 32 window
-sums of the vertex and the 12 isolation sums, each taking the masked pT of
-eight tracks in a cycle, and the second window's compares of the 96 track
-and cluster pairs are most of the growth of ``eul_trk``. The window sums
-add each pair of lanes once and mask the adder inputs, which took the unit
-down from 5,546 µm² more than before to 4,010 µm² in ``make synth-unit
-UNIT=eul_trk``. The same RTL maps to 1,583 µm² more in the whole block
-than alone, for reasons not found.
+The track vertex, association and isolation add 1,767 flip-flops to the
+block against their share of 4,000, almost all of them in ``eul_trk``
+(1,628, from 2,934). The rest is the two track registers of each bank in
+``eul_csr`` (90 flip-flops), the vertex of each waiting crossing in
+``eul_daq`` (30) and the vertex of the trigger vector and the isolation
+term of the e/gamma selection in ``eul_gdl`` (18). ``make synth`` of the
+block before the boosted-tree score gives ``eul_trk`` 4,562 flip-flops and
+8,630 µm², 4,064 µm² more than in release 1.0 (4,566 µm² with its four
+register-file tiles), inside the share of 5,000 µm². The 32 window sums of
+the vertex and the 12 isolation sums, each taking the masked pT of eight
+tracks in a cycle, and the second window's compares of the 96 track and
+cluster pairs are most of that growth. The window sums add each pair of
+lanes once and mask the adder inputs.
 
 The engine pair slots are the first place to look for a saving. Streaming
 the pairs of a condition over two engine cycles, or sharing the window

@@ -92,16 +92,6 @@ Targets not yet met or not yet measured
   rate counters, the taus and the track vertex and isolation) is under the
   limit by 14,371, of which the later features still to be built are
   planned to take about 6,200.
-* The track vertex, association and isolation miss their area share:
-  ``make synth`` gives them 5,700 µm² (5,620 µm² of it in ``eul_trk``)
-  against 5,000 µm². Their 1,767 flip-flops are within the share of 4,000.
-  Two rounds of area work on the window and isolation sums (each pair of
-  lanes added once, masked adder inputs) took ``eul_trk`` from 5,546 µm²
-  more than before to 4,010 µm² more in ``make synth-unit UNIT=eul_trk``,
-  but the same RTL maps to 1,583 µm² more inside the whole block, for
-  reasons not found. The second window's compares of the 96 track and
-  cluster pairs could share the eta and phi differences with the matching
-  window, which has not been tried.
 * The 80 register-file tiles of the ``eul_gdl`` condition and algorithm
   tables are half full (16 of 32 rows). A tile returns one row per cycle,
   and the active bank's eight rows must be read in eight of the ten cycles
