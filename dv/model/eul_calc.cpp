@@ -681,6 +681,7 @@ bool condition(const CondWord& w, const Lists& l) {
   int type = int(field(w, 0, 3));
   if (type == 3) return true;
   if (type == 2) return (l.sum_bits >> field(w, 3, 5)) & 1;
+  if (type == 5) return l.score >= int16_t(field(w, 5, 16));
   if (type != 1 && type != 4) return false;
 
   int list_a = int(field(w, 3, 2) | (field(w, 52, 1) << 2));
@@ -751,6 +752,57 @@ bool prescale(uint32_t& acc, uint32_t factor) {
     return true;
   }
   return false;
+}
+
+// boosted trees
+
+Features bdt_features(const Lists& l) {
+  Features x{};
+  auto put = [&](int list, int entry, bool valid, uint32_t q0, uint32_t q1, uint32_t q2) {
+    if (!valid) return;
+    int f = 12 * list + 3 * entry;
+    x[f] = uint16_t(q0);
+    x[f + 1] = uint16_t(q1);
+    x[f + 2] = uint16_t(q2);
+  };
+  // the fields as the record carries them
+  for (int e = 0; e < kFeatureEntries; ++e) {
+    const EgCand& g = l.eg[e];
+    put(0, e, g.valid, g.et & 0xFFF, g.eta & 31, g.phi & 63);
+    const Jet& j = l.jet[e];
+    put(1, e, j.valid, j.et & 0xFFFF, j.eta & 15, j.phi & 31);
+    const Muon& m = l.mu[e];
+    put(2, e, m.valid, m.pt & 0x1FF, m.eta & 0x7F, m.phi);
+    const Tau& t = l.tau[e];
+    put(3, e, t.valid, t.et & 0x3FFF, t.eta & 15, t.phi & 31);
+  }
+  return x;
+}
+
+int bdt_leaf(const Tree& tree, const Features& x) {
+  int n = 0, k = 0;
+  for (int level = 0; level < kTreeDepth; ++level) {
+    const TreeNode& node = tree.node[n];
+    int d = x[node.feature & 63] >= node.thr ? 1 : 0;
+    k = 2 * k + d;
+    n = 2 * n + 1 + d;
+  }
+  return k;
+}
+
+std::array<uint8_t, kTrees> bdt_leaves(const Forest& trees, const Features& x) {
+  std::array<uint8_t, kTrees> k{};
+  for (int t = 0; t < kTrees; ++t) k[t] = uint8_t(bdt_leaf(trees[t], x));
+  return k;
+}
+
+int16_t bdt_score(const Forest& trees, const Features& x) {
+  int sum = 0;
+  for (const Tree& tree : trees) {
+    int v = tree.leaf[bdt_leaf(tree, x)] & 0xFFF;
+    sum += v >= 0x800 ? v - 0x1000 : v;
+  }
+  return int16_t(sum);
 }
 
 // lane words

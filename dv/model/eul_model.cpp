@@ -47,8 +47,9 @@ int table_of(uint32_t addr, uint32_t& word) {
     uint32_t base;
     uint32_t words;
   };
-  const T tables[4] = {{0x4000, 80}, {0x4800, 320}, {0x6000, 1024}, {0x7000, 256}};
-  for (int i = 0; i < 4; ++i)
+  const T tables[6] = {{0x4000, 80},  {0x4800, 320},       {0x6000, 1024},
+                       {0x7000, 256}, {kBdtNodeBase, 256}, {kBdtLeafBase, 256}};
+  for (int i = 0; i < 6; ++i)
     if (addr >= tables[i].base && addr < tables[i].base + 4 * tables[i].words) {
       word = (addr - tables[i].base) / 4;
       return i;
@@ -66,6 +67,9 @@ uint32_t table_mask(int table, uint32_t word) {
       static const uint32_t m[4] = {0x7F7F7F7F, 0x7F, 0xFFFFFFFF, 0xFFFFFF};
       return m[word % 4];
     }
+    // node 15 of every tree is reserved
+    case 4: return word % kTreeWords == kTreeNodes ? 0 : 0x3FFFFF;
+    case 5: return 0xFFF;
     default: return 0xFFFFFFFF;
   }
 }
@@ -91,7 +95,9 @@ uint32_t& table_ref(Bank& b, int table, uint32_t word) {
     case 0: return b.cal_mask[word];
     case 1: return b.cal_pu[word];
     case 2: return b.gdl_cond[word];
-    default: return b.gdl_algo[word];
+    case 3: return b.gdl_algo[word];
+    case 4: return b.bdt_node[word];
+    default: return b.bdt_leaf[word];
   }
 }
 
@@ -109,6 +115,23 @@ uint32_t bank_reg_reset(uint32_t off) {
   return bank_info(off, i) ? i.reset : 0;
 }
 
+uint32_t bdt_node_addr(int tree, int node) { return kBdtNodeBase + 4u * uint32_t(kTreeWords * tree + node); }
+
+uint32_t bdt_leaf_addr(int tree, int leaf) { return kBdtLeafBase + 4u * uint32_t(kTreeWords * tree + leaf); }
+
+uint32_t bdt_node_word(const calc::TreeNode& node) { return (uint32_t(node.feature & 63) << 16) | node.thr; }
+
+uint32_t bdt_leaf_word(int value) { return uint32_t(value) & 0xFFF; }
+
+std::vector<std::pair<uint32_t, uint32_t>> bdt_writes(const calc::Forest& trees) {
+  std::vector<std::pair<uint32_t, uint32_t>> w;
+  for (int t = 0; t < kTrees; ++t) {
+    for (int n = 0; n < kTreeNodes; ++n) w.push_back({bdt_node_addr(t, n), bdt_node_word(trees[t].node[n])});
+    for (int k = 0; k < kTreeLeaves; ++k) w.push_back({bdt_leaf_addr(t, k), bdt_leaf_word(trees[t].leaf[k])});
+  }
+  return w;
+}
+
 // bank
 
 void Bank::reset() {
@@ -121,6 +144,8 @@ void Bank::reset() {
   cal_pu.fill(0);
   gdl_cond.fill(0);
   gdl_algo.fill(0);
+  bdt_node.fill(0);
+  bdt_leaf.fill(0);
   decode();
 }
 
@@ -236,6 +261,21 @@ calc::AlgoConfig Bank::algo(int a) const {
   c.truth = gdl_algo[4 * a + 2];
   c.prescale = gdl_algo[4 * a + 3] & 0xFFFFFF;
   return c;
+}
+
+calc::Forest Bank::forest() const {
+  calc::Forest f;
+  for (int t = 0; t < kTrees; ++t) {
+    for (int n = 0; n < kTreeNodes; ++n) {
+      uint32_t w = bdt_node[kTreeWords * t + n];
+      f[t].node[n] = {uint8_t((w >> 16) & 63), uint16_t(w)};
+    }
+    for (int k = 0; k < kTreeLeaves; ++k) {
+      int v = int(bdt_leaf[kTreeWords * t + k] & 0xFFF);
+      f[t].leaf[k] = int16_t(v >= 0x800 ? v - 0x1000 : v);
+    }
+  }
+  return f;
 }
 
 uint64_t Bank::gdl_mask() const { return uint64_t(get(0x180)) | (uint64_t(get(0x184)) << 32); }
@@ -759,6 +799,12 @@ void Model::evaluate(CrossingResult& x) {
   x.lists.tau = calc::sort_taus(x.taus);
   x.lists.sum_bits = x.sums.bits;
 
+  // score on every crossing, trigger-enable or not
+  calc::Forest forest = b.forest();
+  x.features = calc::bdt_features(x.lists);
+  x.leaves = calc::bdt_leaves(forest, x.features);
+  x.lists.score = calc::bdt_score(forest, x.features);
+
   x.cond = calc::conditions(b.conds(), x.lists);
   x.algo_pre = 0;
   if (x.tag.trig_en)
@@ -862,6 +908,7 @@ void Model::decide(CrossingResult& x, const Pins& p) {
     rec.beat[22] = (uint64_t(uint32_t(x.sums.ey)) << 32) | uint32_t(x.sums.ex);
     rec.beat[23] = (uint64_t(x.sums.mht2) << 32) | x.sums.met2;
     for (int i = 0; i < 4; ++i) rec.beat[24 + i] = tau_word(2 * i) | (tau_word(2 * i + 1) << 32);
+    rec.beat[28] = uint16_t(x.lists.score);
     records.push_back(rec);
 
     ++accepted_;

@@ -34,11 +34,18 @@ constexpr int kNumConds = 128;
 constexpr int kNumAlgos = 64;
 constexpr int kXingCycles = 10;
 constexpr int kLatency = 96;
-constexpr int kRecordBeats = 28;
+constexpr int kRecordBeats = 29;
 constexpr int kMaxHeld = 6;
 constexpr int kPuBins = 16;
 constexpr int kCondWords = 6;
 constexpr int kRateWords = 2 * kNumAlgos;
+constexpr int kTrees = 16;
+constexpr int kTreeDepth = 4;
+constexpr int kTreeNodes = 15;
+constexpr int kTreeLeaves = 16;
+constexpr int kTreeWords = 16;  // words per tree in BDT_NODE and BDT_LEAF
+constexpr int kFeatures = 64;
+constexpr int kFeatureEntries = 4;  // leading entries of each sorted list
 
 namespace calc {
 
@@ -269,6 +276,7 @@ struct Lists {
   std::array<Muon, kSortedMuons> mu{};
   std::array<Tau, kSortedTaus> tau{};
   uint32_t sum_bits = 0;
+  int16_t score = 0;  // boosted-tree score
 };
 
 // condition bits [191:0], word j holding bits [32j+31:32j]
@@ -308,8 +316,28 @@ struct AlgoConfig {
 };
 
 bool algorithm(const AlgoConfig& a, const std::bitset<kNumConds>& cond);
+
 // one preliminary accept through a prescaler, returns the pass and updates acc
 bool prescale(uint32_t& acc, uint32_t factor);
+
+// boosted trees
+using Features = std::array<uint16_t, kFeatures>;  // x[f], f = 12L + 3e + q
+
+struct TreeNode {
+  uint8_t feature = 0;  // 0 to 63
+  uint16_t thr = 0;
+};
+
+struct Tree {
+  std::array<TreeNode, kTreeNodes> node{};  // level by level, children of n at 2n + 1 and 2n + 2
+  std::array<int16_t, kTreeLeaves> leaf{};  // -2048 to 2047, taken as their low 12 bits
+};
+using Forest = std::array<Tree, kTrees>;
+
+Features bdt_features(const Lists& lists);
+int bdt_leaf(const Tree& tree, const Features& x);  // k = 8 d0 + 4 d1 + 2 d2 + d3
+std::array<uint8_t, kTrees> bdt_leaves(const Forest& trees, const Features& x);
+int16_t bdt_score(const Forest& trees, const Features& x);
 
 // lane words
 uint16_t crc16(const uint8_t* data, size_t len, uint16_t init = 0xFFFF);
@@ -328,6 +356,8 @@ struct Bank {
   std::array<uint32_t, 320> cal_pu{};
   std::array<uint32_t, 1024> gdl_cond{};
   std::array<uint32_t, 256> gdl_algo{};
+  std::array<uint32_t, kTrees * kTreeWords> bdt_node{};
+  std::array<uint32_t, kTrees * kTreeWords> bdt_leaf{};
   calc::TauConfig tau;  // decoded from reg, refreshed by set and reset
 
   uint32_t get(uint32_t off) const;
@@ -342,12 +372,23 @@ struct Bank {
   std::array<calc::CondWord, kNumConds> conds() const;
   calc::AlgoConfig algo(int a) const;
   uint64_t gdl_mask() const;
+  calc::Forest forest() const;
   void reset();
 };
 
 // offset of a bank register to its writable bits, or 0 when unmapped
 uint32_t bank_reg_mask(uint32_t off);
 uint32_t bank_reg_reset(uint32_t off);
+
+// boosted-tree table addresses and words, in the shadow bank
+constexpr uint32_t kBdtNodeBase = 0x7400;
+constexpr uint32_t kBdtLeafBase = 0x7800;
+uint32_t bdt_node_addr(int tree, int node);
+uint32_t bdt_leaf_addr(int tree, int leaf);
+uint32_t bdt_node_word(const calc::TreeNode& node);
+uint32_t bdt_leaf_word(int value);
+// address and data of every node and leaf word of the trees, reserved words left out
+std::vector<std::pair<uint32_t, uint32_t>> bdt_writes(const calc::Forest& trees);
 
 struct Pins {
   bool rst_n = false;
@@ -407,7 +448,9 @@ struct CrossingResult {
   calc::Sums sums;
   calc::MuonSet muons_in{}, muons{};
   calc::TrackSet tracks{};
-  calc::Lists lists;
+  calc::Lists lists;  // the score is in lists.score
+  calc::Features features{};
+  std::array<uint8_t, kTrees> leaves{};  // leaf reached by each tree
   std::bitset<kNumConds> cond;
   uint64_t algo_pre = 0, algo_post = 0;
   bool final_or = false;

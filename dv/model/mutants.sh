@@ -87,4 +87,22 @@ mutant iso_pair_leg eul_calc.cpp 'o.isolated = e.valid && l.trk_iso[rank];' 'o.i
 mutant iso_word eul_model.cpp '(uint32_t(x.lists.trk_iso[i]) << 17)' '(uint32_t(x.lists.trk_iso[i]) << 16)'
 mutant vtx_beat eul_model.cpp '(uint64_t(x.lists.vtx.bin & 31) << 24)' '(uint64_t(x.lists.vtx.bin & 31) << 23)'
 mutant trk_vtx_mask eul_model.cpp 'info = {0xDF0303FF, 0x020003FF}' 'info = {0xFF0303FF, 0x020003FF}'
+mutant bdt_equal eul_calc.cpp 'x[node.feature & 63] >= node.thr' 'x[node.feature & 63] > node.thr'
+mutant bdt_children eul_calc.cpp 'n = 2 * n + 1 + d;' 'n = 2 * n + 2 - d;'
+mutant bdt_high_index eul_calc.cpp 'x[node.feature & 63] >= node.thr' 'x[node.feature % 48] >= node.thr'
+mutant bdt_invalid eul_calc.cpp '    if (!valid) return;
+' ''
+mutant bdt_feature_order eul_calc.cpp 'int f = 12 * list + 3 * entry;' 'int f = 12 * entry + 3 * list;'
+mutant bdt_leaf_sign eul_calc.cpp 'sum += v >= 0x800 ? v - 0x1000 : v;' 'sum += v;'
+mutant bdt_cond_equal eul_calc.cpp 'l.score >= int16_t(field(w, 5, 16))' 'l.score > int16_t(field(w, 5, 16))'
+mutant bdt_cond_unsigned eul_calc.cpp 'l.score >= int16_t(field(w, 5, 16))' 'l.score >= int32_t(field(w, 5, 16))'
+mutant bdt_reserved_node eul_model.cpp 'word % kTreeWords == kTreeNodes ? 0 : 0x3FFFFF' '0x3FFFFF'
+mutant bdt_leaf_mask eul_model.cpp 'case 5: return 0xFFF;' 'case 5: return 0xFFFF;'
+mutant bdt_copy eul_model.cpp 'banks_[active_bank_ ^ 1] = banks_[active_bank_];' \
+  'banks_[active_bank_ ^ 1] = banks_[active_bank_];
+      banks_[active_bank_ ^ 1].bdt_leaf = swap_saved_.bdt_leaf;'
+mutant bdt_bank eul_model.cpp 'calc::Forest forest = b.forest();' 'calc::Forest forest = banks_[active_bank_].forest();'
+mutant bdt_trig_en eul_model.cpp 'x.lists.score = calc::bdt_score(forest, x.features);' \
+  'x.lists.score = x.tag.trig_en ? calc::bdt_score(forest, x.features) : int16_t(0);'
+mutant bdt_beat eul_model.cpp 'rec.beat[28] = uint16_t(x.lists.score);' 'rec.beat[28] = uint64_t(int64_t(x.lists.score));'
 exit $survived

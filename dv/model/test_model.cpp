@@ -1009,7 +1009,8 @@ int main() {
     c.expect(!calc::condition(count(2, 20, 50, 50, 0x10, 1), l), "muon isolation");
     c.expect(calc::condition(count(3, 0, 0, 0, 0, 0), l) && !calc::condition(count(3, 0, 0, 0, 0, 1), l), "none");
     c.expect(calc::condition(2 | (17 << 3), l) && !calc::condition(2 | (16 << 3), l), "sum bit");
-    c.expect(calc::condition(3, l) && !calc::condition(0, l) && !calc::condition(5, l), "true, false, reserved");
+    c.expect(calc::condition(3, l) && !calc::condition(0, l) && !calc::condition(6, l) && !calc::condition(7, l),
+             "true, false, reserved");
 
     std::bitset<kNumConds> cb;
     cb[4] = true;
@@ -1431,7 +1432,8 @@ int main() {
     // super-tower (3,10) holds the 60, a tau with T = 60 and I = 0
     c.eq(r.beat[24], (1ull << 31) | (1ull << 30) | (3ull << 25) | (10ull << 20) | 60ull, "tau word");
     c.expect(!r.beat[25] && !r.beat[26] && !r.beat[27], "invalid tau entries are 0");
-    c.eq(kRecordBeats, 28, "record beats");
+    c.eq(r.beat[28], 0u, "score of cleared trees");
+    c.eq(kRecordBeats, 29, "record beats");
   });
 
   // e/gamma at ring 6, column 20 (eta_c 26, phi_c 82) with E = 60, and tracks in z bin 11
@@ -1978,6 +1980,320 @@ int main() {
     c.expect(!calc::conditions(table, l)[4], "selection bit 3 needs track isolation");
     l.trk_iso[0] = l.trk_iso[1] = true;
     c.expect(calc::conditions(table, l)[4], "bit 53 clear names e/gamma");
+  });
+
+  // boosted trees
+
+  run("bdt_feature_indices", [](Check& c) {
+    calc::Lists l;
+    l.eg[0] = {true, 7, 63, 4095};
+    l.eg[1] = {false, 3, 5, 100};  // invalid, reads 0
+    l.eg[2] = {true, 19, 10, 300};
+    l.eg[4] = {true, 1, 1, 900};   // beyond the leading four
+    l.cat[0] = 2;
+    l.jet[0] = {true, 9, 31, 65535};
+    l.mu[1] = {true, 5, true, 255, 127, 511};
+    l.tau[3] = {true, true, 9, 31, 16383};
+    calc::Features want{};
+    want[0] = 4095;
+    want[1] = 7;
+    want[2] = 63;
+    want[6] = 300;
+    want[7] = 19;
+    want[8] = 10;
+    want[12] = 65535;
+    want[13] = 9;
+    want[14] = 31;
+    want[27] = 511;
+    want[28] = 127;
+    want[29] = 255;
+    want[45] = 16383;
+    want[46] = 9;
+    want[47] = 31;
+    auto x = calc::bdt_features(l);
+    for (int f = 0; f < kFeatures; ++f) c.eq(x[f], want[f], "feature " + std::to_string(f));
+  });
+
+  // tree 0 as given, every other tree at threshold 0 with zero leaves
+  auto forest_of = [](const calc::Tree& t0) {
+    calc::Forest f{};
+    f[0] = t0;
+    return f;
+  };
+
+  run("bdt_one_node_at_threshold", [&](Check& c) {
+    calc::Tree t;
+    t.node[0] = {6, 300};
+    t.leaf[7] = -3;
+    t.leaf[15] = 5;
+    calc::Lists l;
+    for (int et : {299, 300, 301}) {
+      l.eg[2] = {true, 0, 0, uint16_t(et)};
+      auto x = calc::bdt_features(l);
+      int want = et >= 300 ? 15 : 7;
+      c.eq(calc::bdt_leaf(t, x), want, "leaf at ET " + std::to_string(et));
+      c.eq(calc::bdt_score(forest_of(t), x), et >= 300 ? 5 : -3, "score at ET " + std::to_string(et));
+    }
+  });
+
+  run("bdt_invalid_entry_and_high_indices", [&](Check& c) {
+    calc::Tree t;
+    t.node[0] = {3, 1};  // ET of e/gamma entry 1
+    calc::Lists l;
+    l.eg[1] = {false, 4, 4, 500};
+    c.eq(calc::bdt_leaf(t, calc::bdt_features(l)), 7, "invalid entry reads 0");
+    l.eg[1].valid = true;
+    c.eq(calc::bdt_leaf(t, calc::bdt_features(l)), 15, "valid entry");
+
+    // every quantity at its largest, and indices 48 to 63 still read 0
+    for (int e = 0; e < 4; ++e) {
+      l.eg[e] = {true, 19, 63, 4095};
+      l.jet[e] = {true, 9, 31, 65535};
+      l.mu[e] = {true, 15, true, 255, 127, 511};
+      l.tau[e] = {true, true, 9, 31, 16383};
+    }
+    auto x = calc::bdt_features(l);
+    for (int f : {48, 55, 63}) {
+      t.node[0] = {uint8_t(f), 1};
+      c.eq(calc::bdt_leaf(t, x), 7, "index " + std::to_string(f) + " above threshold 0 takes d = 0");
+      t.node[0] = {uint8_t(f), 0};
+      c.eq(calc::bdt_leaf(t, x), 15, "index " + std::to_string(f) + " at threshold 0 takes d = 1");
+    }
+    t.node[0] = {63, 65535};
+    c.eq(calc::bdt_leaf(t, x), 7, "index 63 at threshold 65535");
+    t.node[0] = {12, 65535};
+    c.eq(calc::bdt_leaf(t, x), 15, "jet ET 65535 at threshold 65535");
+  });
+
+  run("bdt_depths_0_to_4", [&](Check& c) {
+    calc::Lists l;
+    auto leaf = [&](const calc::Tree& t) { return calc::bdt_leaf(t, calc::bdt_features(l)); };
+
+    // depth 0: a constant in leaf 15
+    calc::Tree d0;
+    d0.leaf[15] = 100;
+    l.eg[0] = {true, 3, 3, 1000};
+    c.eq(leaf(d0), 15, "depth 0");
+    c.eq(calc::bdt_score(forest_of(d0), calc::bdt_features(l)), 100, "depth 0 score");
+
+    // depth 1 on e/gamma ET 50: leaves 7 and 15
+    calc::Tree d1;
+    d1.node[0] = {0, 50};
+    l.eg[0].et = 49;
+    c.eq(leaf(d1), 7, "depth 1, d0 = 0");
+    l.eg[0].et = 50;
+    c.eq(leaf(d1), 15, "depth 1, d0 = 1");
+
+    // depth 2: node 1 on jet ET 100, node 2 on muon pT 20; leaves 3, 7, 11 and 15
+    calc::Tree d2 = d1;
+    d2.node[1] = {12, 100};
+    d2.node[2] = {24, 20};
+    l = calc::Lists{};
+    l.eg[0] = {true, 0, 0, 10};
+    l.jet[0] = {true, 0, 0, 99};
+    c.eq(leaf(d2), 3, "depth 2, 0 0");
+    l.jet[0].et = 100;
+    c.eq(leaf(d2), 7, "depth 2, 0 1");
+    l.eg[0].et = 60;
+    l.mu[0] = {true, 0, false, 0, 0, 19};
+    c.eq(leaf(d2), 11, "depth 2, 1 0");
+    l.mu[0].pt = 20;
+    c.eq(leaf(d2), 15, "depth 2, 1 1");
+
+    // depth 3: level 2 on tau ET, e/gamma ring, jet eta and muon eta; leaves 2k' + 1
+    calc::Tree d3 = d2;
+    d3.node[3] = {36, 30};
+    d3.node[4] = {1, 10};
+    d3.node[5] = {13, 5};
+    d3.node[6] = {25, 64};
+    l = calc::Lists{};
+    l.eg[0] = {true, 0, 0, 10};
+    l.jet[0] = {true, 0, 0, 50};
+    l.tau[0] = {true, false, 0, 0, 30};
+    c.eq(leaf(d3), 3, "depth 3, 0 0 1");
+    l.tau[0].et = 29;
+    c.eq(leaf(d3), 1, "depth 3, 0 0 0");
+    l.jet[0].et = 100;
+    l.eg[0].eta = 10;
+    c.eq(leaf(d3), 7, "depth 3, 0 1 1");
+    l.eg[0] = {true, 0, 0, 60};
+    l.mu[0] = {true, 0, false, 0, 63, 25};
+    c.eq(leaf(d3), 13, "depth 3, 1 1 0");
+    l.mu[0].eta = 64;
+    c.eq(leaf(d3), 15, "depth 3, 1 1 1");
+    l.mu[0].pt = 19;
+    l.jet[0].eta = 5;
+    c.eq(leaf(d3), 11, "depth 3, 1 0 1");
+    l.jet[0].eta = 4;
+    c.eq(leaf(d3), 9, "depth 3, 1 0 0");
+
+    // depth 4: a search on e/gamma ET, leaf k holding ET 100k to 100k + 99 and leaf 15 from 1500 up
+    calc::Tree d4;
+    const int thr[kTreeNodes] = {800, 400, 1200, 200, 600, 1000, 1400, 100, 300, 500, 700, 900, 1100, 1300, 1500};
+    for (int n = 0; n < kTreeNodes; ++n) d4.node[n] = {0, uint16_t(thr[n])};
+    l = calc::Lists{};
+    for (int k = 0; k < kTreeLeaves; ++k) {
+      for (int et : {100 * k, 100 * k + 50, 100 * k + 99}) {
+        l.eg[0] = {true, 0, 0, uint16_t(et)};
+        c.eq(leaf(d4), k, "depth 4 at ET " + std::to_string(et));
+      }
+    }
+    l.eg[0].et = 4095;
+    c.eq(leaf(d4), 15, "depth 4 at ET 4095");
+  });
+
+  run("bdt_score_extremes", [](Check& c) {
+    calc::Features x{};
+    calc::Forest f{};
+    for (auto& t : f) t.leaf[15] = -2048;
+    c.eq(calc::bdt_score(f, x), -32768, "sixteen leaves of -2048");
+    for (auto& t : f) t.leaf[15] = 2047;
+    c.eq(calc::bdt_score(f, x), 32752, "sixteen leaves of 2047");
+    for (int t = 0; t < kTrees; ++t) f[t].leaf[15] = int16_t(t - 8);
+    c.eq(calc::bdt_score(f, x), -8, "sum of -8 to 7");
+    auto k = calc::bdt_leaves(f, x);
+    for (int t = 0; t < kTrees; ++t) c.eq(k[t], 15, "cleared nodes reach leaf 15");
+
+    // leaf words decode as 12-bit two's complement
+    Bank b;
+    b.reset();
+    for (int t = 0; t < kTrees; ++t) b.bdt_leaf[16 * t + 15] = 0x800;
+    c.eq(calc::bdt_score(b.forest(), x), -32768, "words 0x800");
+    for (int t = 0; t < kTrees; ++t) b.bdt_leaf[16 * t + 15] = 0x7FF;
+    c.eq(calc::bdt_score(b.forest(), x), 32752, "words 0x7FF");
+    b.bdt_leaf[15] = 0xFFB;
+    c.eq(b.forest()[0].leaf[15], -5, "word 0xFFB");
+    b.bdt_node[16 * 2 + 5] = (45u << 16) | 0xBEEF;
+    c.expect(b.forest()[2].node[5].feature == 45 && b.forest()[2].node[5].thr == 0xBEEF, "node word fields");
+    b.reset();
+    c.eq(calc::bdt_score(b.forest(), x), 0, "score after reset");
+  });
+
+  run("bdt_score_condition", [](Check& c) {
+    // -300 is 0xFED4 in bits [20:5]; the list, count and bit 52 fields must not matter
+    uint64_t word = 5 | (0xFED4ull << 5) | (3ull << 3) | (15ull << 43) | (1ull << 52) | (127ull << 28);
+    calc::Lists l;
+    l.score = -301;
+    c.expect(!calc::condition(word, l), "score one below the threshold");
+    l.score = -300;
+    c.expect(calc::condition(word, l), "score at the threshold");
+    l.score = -299;
+    c.expect(calc::condition(word, l), "score one above the threshold");
+    uint64_t lowest = 5 | (0x8000ull << 5);
+    l.score = -32768;
+    c.expect(calc::condition(lowest, l), "threshold -32768");
+    uint64_t highest = 5 | (0x7FFFull << 5);
+    l.score = 32752;
+    c.expect(!calc::condition(highest, l), "threshold 32767 is never met");
+    uint64_t hundred = 5 | (100ull << 5);
+    l.score = 99;
+    c.expect(!calc::condition(hundred, l), "positive threshold, one below");
+    l.score = 100;
+    c.expect(calc::condition(hundred, l), "positive threshold, equal");
+    c.expect(!calc::condition(6 | (0x8000ull << 5), l) && !calc::condition(7 | (0x8000ull << 5), l),
+             "types 6 and 7 stay false");
+  });
+
+  run("bdt_tables_apb", [](Check& c) {
+    Bench b;
+    b.reset();
+    b.run(40);
+    c.expect(!b.rd(0x7400).err && b.rd(0x7400).rdata == 0, "node cleared");
+    c.expect(!b.rd(0x7BFC).err && b.rd(0x7BFC).rdata == 0, "last leaf cleared");
+    // tree 2, node 15 is reserved and node 14 holds [21:0]
+    c.expect(!b.wr(0x74BC, 0xFFFFFFFF).err, "reserved node word takes the write");
+    c.eq(b.rd(0x74BC).rdata, 0u, "reserved node word reads 0");
+    c.expect(!b.wr(0x74B8, 0xFFFFFFFF).err, "node word write");
+    c.eq(b.rd(0x74B8).rdata, 0x3FFFFFu, "node word fields");
+    c.expect(!b.rd(0x77FC).err && b.rd(0x77FC).rdata == 0, "tree 15 node 15 mapped, reads 0");
+    // tree 3, leaf 4
+    c.expect(!b.wr(0x78D0, 0xFFFFFFFB).err, "leaf write");
+    c.eq(b.rd(0x78D0).rdata, 0xFFBu, "leaf -5 reads back in [11:0]");
+    b.wr(0x78D4, 0x800);
+    c.eq(b.rd(0x78D4).rdata, 0x800u, "leaf -2048");
+    c.eq(b.m.bank(1).forest()[3].leaf[4], -5, "shadow bank leaf");
+    c.eq(b.m.bank(0).forest()[3].leaf[4], 0, "active bank untouched");
+    c.eq(bdt_node_addr(2, 15), 0x74BCu, "node address");
+    c.eq(bdt_leaf_addr(3, 4), 0x78D0u, "leaf address");
+    c.expect(b.wr(0x7400, 0x10, 0x7).err, "node write with partial strobes");
+    c.expect(b.wr(0x7800, 0x10, 0xE).err, "leaf write with partial strobes");
+    c.eq(b.rd(0x7400).rdata, 0u, "partial strobes leave the node");
+    c.eq(b.rd(0x7800).rdata, 0u, "partial strobes leave the leaf");
+    for (uint32_t a : {0x7C00u, 0x7E00u, 0x7FFCu}) {
+      c.expect(b.rd(a).err, "read past BDT_LEAF " + std::to_string(a));
+      c.expect(b.wr(a, 1).err, "write past BDT_LEAF " + std::to_string(a));
+    }
+    c.expect(b.wr(0x3400, 1).err && b.rd(0x3400).err, "no bank window for the trees");
+  });
+
+  run("bdt_score_through_the_pins_and_swap", [&](Check& c) {
+    Bench b;
+    b.drain_cycles = 1;
+    // e/gamma at ring 6, column 20 with ET 60 in even crossings and 59 in odd ones
+    b.payload = [](int l, uint64_t n, int k) -> uint32_t { return l == 20 && k == 3 ? (n % 2 ? 59u : 60u) : 0u; };
+    b.reset();
+    b.run(40);
+    b.wr(0x6000, 5 | (0x8000u << 5));  // score at least -32768
+    b.wr(0x7008, 1u << 31);
+    b.wr(0x700C, 256);
+    b.wr(0x1180, 1);
+    // tree 0 splits at ET 60 into leaf 7 (9) and leaf 15 (-5), tree 15 is the constant -2048
+    b.wr(0x7400, 60);
+    b.wr(0x781C, 9);
+    b.wr(0x783C, 0xFFB);
+    b.wr(0x7BFC, 0x800);
+    b.wr(0x0004, 1);
+    b.start();
+    b.markers.insert(1);
+    uint64_t tm = b.t0 + 10;
+    b.run_to(tm + 50);
+    c.expect(b.wr(0x7800, 1).err && b.rd(0x7400).err, "tree tables blocked while the swap is pending");
+    b.run_to(tm + 160);
+    c.expect(!b.m.swap_pending(), "first copy done");
+    c.eq(b.rd(0x7400).rdata, 60u, "node copied");
+    c.eq(b.rd(0x781C).rdata, 9u, "leaf 7 copied");
+    c.eq(b.rd(0x783C).rdata, 0xFFBu, "leaf 15 copied");
+    c.eq(b.rd(0x7BFC).rdata, 0x800u, "tree 15 copied");
+    c.eq(b.rd(0x7800).rdata, 0u, "write while pending dropped");
+
+    // bank A now gives leaf 15 of tree 0 the value 100
+    b.wr(0x783C, 100);
+    b.wr(0x0004, 1);
+    uint64_t m2 = (b.t - b.t0) / 10 + 2;
+    m2 += m2 % 2;
+    b.markers.insert(m2);
+    b.run_to(b.t0 + 10 * (m2 + 12) + 100);
+
+    const CrossingResult* x0 = b.m.crossing(0);
+    c.expect(x0 && x0->tag.bank == 0 && x0->lists.score == 0, "crossing 0 on cleared bank A scores 0");
+    const CrossingResult* x1 = b.m.crossing(1);
+    c.expect(x1 && x1->tag.bank == 1 && !x1->tag.trig_en && x1->lists.score == -2039,
+             "marker crossing scores with trigger-enable low");
+    // bank B: 60 gives -5 - 2048, 59 gives 9 - 2048; bank A: 60 gives 100 - 2048
+    size_t r = 0;
+    int seen_b = 0, seen_a = 0;
+    for (auto& d : b.m.decisions) {
+      const CrossingResult* x = b.m.crossing(d.crossing);
+      if (!d.trig_en || !x) {
+        r += d.accept;
+        continue;
+      }
+      c.expect(x->taking_part[20], "lane 20 takes part in " + std::to_string(d.crossing));
+      bool even = d.crossing % 2 == 0;
+      int bank = d.crossing >= m2 ? 0 : 1;
+      c.eq(x->tag.bank, bank, "bank of " + std::to_string(d.crossing));
+      int want = bank == 1 ? (even ? -2053 : -2039) : (even ? -1948 : -2039);
+      c.eq(x->lists.score, want, "score of " + std::to_string(d.crossing));
+      c.eq(x->leaves[0], even ? 15 : 7, "leaf of tree 0 in " + std::to_string(d.crossing));
+      c.eq(x->leaves[15], 15, "leaf of tree 15 in " + std::to_string(d.crossing));
+      c.expect(d.accept, "accept " + std::to_string(d.crossing));
+      if (!d.accept || r >= b.m.records.size()) continue;
+      const Record& rec = b.m.records[r++];
+      uint64_t beat = bank == 1 ? (even ? 0xF7FBu : 0xF809u) : (even ? 0xF864u : 0xF809u);
+      c.eq(rec.beat[28], beat, "beat 28 of " + std::to_string(d.crossing));
+      (bank ? seen_b : seen_a)++;
+    }
+    c.expect(seen_b >= 6 && seen_a >= 6, "records from both banks");
   });
 
   // rate counters and clear boundaries

@@ -818,7 +818,7 @@ void test_menus(Env& env) {
     env.write_cond(5, cond_sum(9));
     env.write_cond(6, cond_sum(17));
     env.write_cond(7, cond_count(egamma, 40, 0, 19, 0x2, 1));
-    env.write_cond(8, 5);   // reserved type, false
+    env.write_cond(8, 6);   // reserved type, false
     // prescaled "always" algorithms 0..5
     for (int a = 0; a < 6; ++a) env.write_algo(a, {0, 0, 0, 0}, 127, kFirstOnly, prescales[a]);
     // truth tables with vetoes
@@ -1004,7 +1004,7 @@ void test_reset(Env& env) {
   }
   env.expect(bank_regs == 2 * 79, 0, "bank registers that answered", 2 * 79, bank_regs);
   std::vector<uint32_t> unmapped = {0x005C, 0x0060, 0x0230, 0x0FFC, 0x1300, 0x1FFC, 0x2300, 0x3000,
-                                    0x4140, 0x5200, 0x7400, 0x8200, 0xFFFC};
+                                    0x4140, 0x5200, 0x7C00, 0x8200, 0xFFFC};
   for (uint32_t a : unmapped) {
     env.expect(env.read(a).err, 0, "PSLVERR reading unmapped " + std::to_string(a), 1, 0);
     env.expect(env.write(a, 0x1234).err, 0, "PSLVERR writing unmapped " + std::to_string(a), 1, 0);

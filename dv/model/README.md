@@ -34,6 +34,9 @@ and records, answers APB accesses, and keeps the intermediate results of the las
 | `track_iso_sum`, `track_isolated`, `track_isolation` | `T` and `S` of an entry, its track isolation flag, and the flags of the sorted list |
 | `track_category(s)` | track match categories of the sorted e/gamma list |
 | `condition(s)`, `algorithm`, `prescale` | the decision logic, on 192-bit condition words (`CondWord`) |
+| `bdt_features(lists)` | the 64 features of a crossing from its sorted lists (`Features`) |
+| `bdt_leaf(tree, x)`, `bdt_leaves(trees, x)` | the leaf `k` that one tree reaches, and the leaf of each of the 16 trees |
+| `bdt_score(trees, x)` | the signed sum of the 16 leaves reached |
 | `pair_cosh`, `pair_cos` | the CH and CS tables, computed from their formulas with halves rounded away from zero |
 | `pair_m2`, `pair_object`, `pair_deta`, `pair_dphi` | pair mass squared with saturation, common positions and separations |
 | `crc16`, `frame_crc`, `frame_side`, `make_frame` | frame CRC, side bits and a well-formed frame |
@@ -41,6 +44,12 @@ and records, answers APB accesses, and keeps the intermediate results of the las
 The vertex, the categories and the track isolation flags of a crossing are computed with the bank of its tag
 and kept in `Lists::vtx`, `Lists::cat` and `Lists::trk_iso`. The forms of `track_category(s)` without a vertex
 find it from the same tracks and settings.
+
+A feature is the field as the record carries it, zero-extended, and reads 0 for an invalid entry and for
+indices 48 to 63. `bdt_leaf` evaluates all four levels of a tree, so a node at threshold 0 always takes
+`d = 1`. `Tree` holds 15 nodes (`TreeNode`, feature index and threshold) and 16 leaves, and `Forest` the
+16 trees. `bdt_score` takes the low 12 bits of each leaf as a two's complement value, which is what a
+leaf word keeps. The score is kept in `Lists::score`, where the score condition (type 5) reads it.
 
 `Bank` keeps the registers of one bank as written and decodes them on demand, apart from the tau
 settings, which are held decoded in `Bank::tau` and refreshed by `Bank::set` and `Bank::reset`. A
@@ -53,7 +62,8 @@ inputs from edge a + 2. A crossing's payload is read from the lane history at cy
 t_n + 23, its stages are evaluated after the last word, and its decision is made in cycle t_n + 95, when
 `daq_busy` and the records held are sampled. The decision is appended to `decisions` with
 `cycle = t_n + 96`, and a record is appended to `records` for an accept. The records held for the busy
-veto are counted from the model's own accepts and the calls of `record_done()`.
+veto are counted from the model's own accepts and the calls of `record_done()`, which the caller makes
+when the last of the `kRecordBeats` (29) beats of a record is transferred.
 
 The prescale step and the rate counters run in the decision cycle t_n + 95. `RATE_PRE[a]` and
 `RATE_POST[a]` count before the mask and the vetoes, and every decision is logged with its L1A cycle, so
@@ -66,8 +76,27 @@ ahead of the decision whose L1A is issued in c + 14.
 
 `crossing(index)` returns the stored results of a crossing: tag, lanes taking part, lane errors, payloads,
 towers, occupancies, candidates, super-towers, jets, taus, sums, muons, tracks, sorted lists, categories,
-vertex, track isolation flags, condition bits and algorithm bits. `on_crossing` is called after each decision. `lane(l)` gives the lock
-state of a lane, including its skew, mask, sticky flag, error count and phases marked bad.
+vertex, track isolation flags, features, the leaf of each tree, score, condition bits and algorithm bits.
+The score is computed for every crossing with the trees of its own bank, also when trigger-enable is low,
+and goes to beat 28 of the record as a 16-bit two's complement value. `on_crossing` is called after each
+decision. `lane(l)` gives the lock state of a lane, including its skew, mask, sticky flag, error count and
+phases marked bad.
+
+## Boosted-tree tables
+
+`Bank::bdt_node` and `Bank::bdt_leaf` hold the 256 words of `BDT_NODE` and `BDT_LEAF` as stored, and
+`Bank::forest()` decodes them. Both are cleared in both banks at reset, reached in the shadow bank only and
+copied into the shadow bank with the rest of the bank after a swap. Their accesses follow the other tables.
+A node word keeps bits `[21:0]`, a leaf word keeps `[11:0]`, and the words of node 15 read 0 and ignore
+writes. Addresses from `0x7C00` to `0x7FFF` are unmapped. A testbench can build a `Forest` and write it
+with the helpers below.
+
+| Helper | Result |
+| --- | --- |
+| `bdt_node_addr(t, n)`, `bdt_leaf_addr(t, k)` | `0x7400 + 4(16t + n)` and `0x7800 + 4(16t + k)` |
+| `bdt_node_word(node)` | `[21:16]` feature index, `[15:0]` threshold |
+| `bdt_leaf_word(value)` | the low 12 bits of the value |
+| `bdt_writes(trees)` | address and data of the 240 node words and 256 leaf words of a `Forest` |
 
 ## Register reads and open values
 
@@ -122,6 +151,8 @@ only bounded.
   and addresses from `0x8200` up are unmapped.
 * Condition words 6 and 7 read as 0 and take writes without an error, and the reserved condition bits
   `[55:54]`, `[95:94]` and `[127:126]` read as 0.
+* The reserved `BDT_NODE` words of node 15 take writes without an error, like condition words 6 and 7.
+  Node word bits `[31:22]` read as 0.
 * Of several best tracks with equal pT on the same side of the isolation set, `best_track` returns the lowest
   index. The choice changes neither the category nor `S`.
 * A candidate of the previous crossing is compared with C's number minus 1, as written. Setting
@@ -157,6 +188,15 @@ set of tracks. Selection bit 3 is checked on count conditions and on each pair l
 registers for their reset values, defined bits, fields and copy across a swap. At the pins, a record
 carries the vertex in beat 3 and a cleared bit 17 for a track-matched e/gamma entry whose isolation sum is
 too large, and a crossing before and after a swap shows the association setting of its own bank.
+The boosted-tree cases place every quantity of the feature table at its index, an invalid entry and indices
+48 to 63, a one-node decision with the feature one below, at and one above its threshold, trees of depth 0
+to 4 written with their lower levels at threshold 0, a depth-4 search that reaches each of the 16 leaves
+at both ends of its range, and scores of -32768, 32752 and -8. The score condition is checked at a threshold
+of -300 with scores of -301, -300 and -299, with its other fields set, and at its extreme thresholds. Through
+APB they check the reserved node word, a node word with every bit set, a leaf of -5 read back as 0xFFB,
+partial strobes and the unmapped range above `BDT_LEAF`. At the pins, the trees of each bank give the
+score of every crossing and beat 28 of its record, before and after two swaps, and the tables are copied
+into the shadow bank after the first.
 
 ## Mutants
 
@@ -204,3 +244,17 @@ never changed. A mutant counts as killed only when a self-test fails; a build er
 | `iso_word` | the track isolation flag is placed at bit 16 of the e/gamma word |
 | `vtx_beat` | the vertex bin is placed one bit low in beat 3 |
 | `trk_vtx_mask` | `TRK_VTX` keeps bit 29 |
+| `bdt_equal` | a feature equal to its threshold takes the `d = 0` side |
+| `bdt_children` | the children of a node are swapped |
+| `bdt_high_index` | feature indices 48 to 63 read features 0 to 15 |
+| `bdt_invalid` | an invalid list entry gives its fields as features |
+| `bdt_feature_order` | the feature index is `12e + 3L + q` |
+| `bdt_leaf_sign` | leaves are added unsigned |
+| `bdt_cond_equal` | the score condition needs a score above the threshold |
+| `bdt_cond_unsigned` | the score condition compares the threshold unsigned |
+| `bdt_reserved_node` | the words of node 15 keep their writes |
+| `bdt_leaf_mask` | a leaf word keeps 16 bits |
+| `bdt_copy` | the swap copy leaves the shadow `BDT_LEAF` alone |
+| `bdt_bank` | the score uses the active bank instead of the crossing's |
+| `bdt_trig_en` | a crossing with trigger-enable low scores 0 |
+| `bdt_beat` | beat 28 carries the score sign-extended to 64 bits |
