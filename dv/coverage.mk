@@ -109,6 +109,56 @@ IsoBestOutside | best matched track outside the isolation set of a valid entry
 CondTrkIsoHolds | e/gamma count condition with track isolation required true
 PairTrkIsoHolds | pair condition with track isolation required on an e/gamma leg true
 RecordVertexFound | record written with a vertex found
+BdtLane0Leaf0 | tree lane 0 reaching leaf 0
+BdtLane0Leaf1 | tree lane 0 reaching leaf 1
+BdtLane0Leaf2 | tree lane 0 reaching leaf 2
+BdtLane0Leaf3 | tree lane 0 reaching leaf 3
+BdtLane0Leaf4 | tree lane 0 reaching leaf 4
+BdtLane0Leaf5 | tree lane 0 reaching leaf 5
+BdtLane0Leaf6 | tree lane 0 reaching leaf 6
+BdtLane0Leaf7 | tree lane 0 reaching leaf 7
+BdtLane0Leaf8 | tree lane 0 reaching leaf 8
+BdtLane0Leaf9 | tree lane 0 reaching leaf 9
+BdtLane0Leaf10 | tree lane 0 reaching leaf 10
+BdtLane0Leaf11 | tree lane 0 reaching leaf 11
+BdtLane0Leaf12 | tree lane 0 reaching leaf 12
+BdtLane0Leaf13 | tree lane 0 reaching leaf 13
+BdtLane0Leaf14 | tree lane 0 reaching leaf 14
+BdtLane0Leaf15 | tree lane 0 reaching leaf 15
+BdtLane1Leaf0 | tree lane 1 reaching leaf 0
+BdtLane1Leaf1 | tree lane 1 reaching leaf 1
+BdtLane1Leaf2 | tree lane 1 reaching leaf 2
+BdtLane1Leaf3 | tree lane 1 reaching leaf 3
+BdtLane1Leaf4 | tree lane 1 reaching leaf 4
+BdtLane1Leaf5 | tree lane 1 reaching leaf 5
+BdtLane1Leaf6 | tree lane 1 reaching leaf 6
+BdtLane1Leaf7 | tree lane 1 reaching leaf 7
+BdtLane1Leaf8 | tree lane 1 reaching leaf 8
+BdtLane1Leaf9 | tree lane 1 reaching leaf 9
+BdtLane1Leaf10 | tree lane 1 reaching leaf 10
+BdtLane1Leaf11 | tree lane 1 reaching leaf 11
+BdtLane1Leaf12 | tree lane 1 reaching leaf 12
+BdtLane1Leaf13 | tree lane 1 reaching leaf 13
+BdtLane1Leaf14 | tree lane 1 reaching leaf 14
+BdtLane1Leaf15 | tree lane 1 reaching leaf 15
+BdtFeatAtThreshold | node whose feature equals its threshold above 0
+BdtFeatIndexHigh | node with a feature index from 48 to 63 and a threshold above 0
+BdtThresholdZero | node at threshold 0 in a tree with a node above 0
+BdtEgLeadInvalid | leading four e/gamma entries with both valid and invalid entries
+BdtJetLeadInvalid | leading four jets with both valid and invalid entries
+BdtMuLeadInvalid | leading four muons with both valid and invalid entries
+BdtTauLeadInvalid | leading four taus with both valid and invalid entries
+BdtScoreLowest | score of -32768
+BdtScoreHighest | score of 32752
+BdtScoreNegative | negative score
+BdtScorePositive | positive score
+BdtAccessWaited | tree table access waiting behind a pipeline read
+BdtAccessInClear | tree table access made while the clear after reset runs
+BdtCopyDone | tree table copy done
+BdtNodeWrite | BDT_NODE word written
+BdtLeafWrite | BDT_LEAF word written
+BdtNodeRead | BDT_NODE word read
+BdtLeafRead | BDT_LEAF word read
 endef
 export COVERAGE_COVERS
 

@@ -40,6 +40,7 @@ rtl/eul_gdl_pair.sv
 rtl/eul_gdl_eng.sv
 rtl/eul_gdl_algo.sv
 rtl/eul_gdl.sv
+rtl/eul_bdt.sv
 // eul_tcs
 rtl/eul_tcs_rules.sv
 rtl/eul_tcs_rate.sv

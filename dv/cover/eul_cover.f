@@ -5,5 +5,6 @@ dv/cover/eul_cover_tau.sv
 dv/cover/eul_cover_trk.sv
 dv/cover/eul_cover_tcs.sv
 dv/cover/eul_cover_gdl.sv
+dv/cover/eul_cover_bdt.sv
 dv/cover/eul_cover_daq.sv
 dv/cover/eul_cover_top.sv
