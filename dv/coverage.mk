@@ -109,6 +109,15 @@ IsoBestOutside | best matched track outside the isolation set of a valid entry
 CondTrkIsoHolds | e/gamma count condition with track isolation required true
 PairTrkIsoHolds | pair condition with track isolation required on an e/gamma leg true
 RecordVertexFound | record written with a vertex found
+CondScoreHolds | score condition (type 5) true
+CondScoreFails | score condition (type 5) false
+CondScoreNegThrHolds | score condition with a negative threshold true
+ScoreVectorNegative | negative score entering the trigger vector
+ScoreVectorPositive | positive score entering the trigger vector
+RecordScoreNegative | record sent with a negative score beat
+BdtErrorWhilePending | tree table access answered with PSLVERR while a swap is pending
+CopyWaitsForBdt | swap copy waiting for the tree tables after the other tables are done
+CopyBdtFirst | tree tables copied before the other tables are done
 endef
 export COVERAGE_COVERS
 

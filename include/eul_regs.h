@@ -246,10 +246,16 @@
 #define EUL_TBL_GDL_COND_WORDS 1024u
 #define EUL_TBL_GDL_ALGO 0x7000u
 #define EUL_TBL_GDL_ALGO_WORDS 256u
+#define EUL_TBL_BDT_NODE 0x7400u
+#define EUL_TBL_BDT_NODE_WORDS 256u
+#define EUL_TBL_BDT_LEAF 0x7800u
+#define EUL_TBL_BDT_LEAF_WORDS 256u
 #define EUL_TBL_CAL_MASK_WORD(w) (EUL_TBL_CAL_MASK + 4u * (unsigned)(w))
 #define EUL_TBL_CAL_PU_WORD(w) (EUL_TBL_CAL_PU + 4u * (unsigned)(w))
 #define EUL_TBL_GDL_COND_WORD(w) (EUL_TBL_GDL_COND + 4u * (unsigned)(w))
 #define EUL_TBL_GDL_ALGO_WORD(w) (EUL_TBL_GDL_ALGO + 4u * (unsigned)(w))
+#define EUL_TBL_BDT_NODE_WORD(w) (EUL_TBL_BDT_NODE + 4u * (unsigned)(w))
+#define EUL_TBL_BDT_LEAF_WORD(w) (EUL_TBL_BDT_LEAF + 4u * (unsigned)(w))
 
 /* CAL_MASK word 8k + q covers row k, columns 8q..8q+7 */
 #define EUL_CAL_MASK_INDEX(row, q) (8u * (unsigned)(row) + (unsigned)(q))
@@ -277,12 +283,14 @@
 #define EUL_GDL_COND_SUM_BIT 2u
 #define EUL_GDL_COND_TRUE 3u
 #define EUL_GDL_COND_PAIR 4u
+#define EUL_GDL_COND_SCORE 5u
 
 /* list codes */
 #define EUL_GDL_LIST_EG 0u
 #define EUL_GDL_LIST_JET 1u
 #define EUL_GDL_LIST_MU 2u
 #define EUL_GDL_LIST_NONE 3u
+#define EUL_GDL_LIST_TAU 4u
 
 /* condition word 0: type, list A and its cuts */
 #define EUL_GDL_COND_TYPE_SHIFT 0u
@@ -293,6 +301,9 @@
 #define EUL_GDL_COND_SUM_BIT_MASK 0x000000F8u
 #define EUL_GDL_COND_THR_A_SHIFT 5u
 #define EUL_GDL_COND_THR_A_MASK 0x001FFFE0u
+/* the score condition takes a signed threshold from the list A threshold bits */
+#define EUL_GDL_COND_SCORE_THR_SHIFT 5u
+#define EUL_GDL_COND_SCORE_THR_MASK 0x001FFFE0u
 #define EUL_GDL_COND_ETA_MIN_A_SHIFT 21u
 #define EUL_GDL_COND_ETA_MIN_A_MASK 0x0FE00000u
 /* list A eta maximum spans words 0 and 1: bits [31:28] of word 0 and [2:0] of word 1 */
@@ -311,6 +322,9 @@
 #define EUL_GDL_COND_DETA_EN 0x00020000u
 #define EUL_GDL_COND_DPHI_EN 0x00040000u
 #define EUL_GDL_COND_M2_EN 0x00080000u
+/* bit 2 of the list codes, condition bits 52 and 53 */
+#define EUL_GDL_COND_LIST_A_HI 0x00100000u
+#define EUL_GDL_COND_LIST_B_HI 0x00200000u
 #define EUL_GDL_COND_SEL_B_SHIFT 24u
 #define EUL_GDL_COND_SEL_B_MASK 0xFF000000u
 
@@ -338,7 +352,7 @@
 
 /* writable bits of condition words 0 to 5 */
 #define EUL_GDL_COND_WORD_MASK(j) \
-  ((unsigned)(j) == 1u ? 0xFF0FFFFFu : ((unsigned)(j) == 2u || (unsigned)(j) == 3u) ? 0x3FFFFFFFu \
+  ((unsigned)(j) == 1u ? 0xFF3FFFFFu : ((unsigned)(j) == 2u || (unsigned)(j) == 3u) ? 0x3FFFFFFFu \
    : (unsigned)(j) < 6u ? 0xFFFFFFFFu : 0u)
 
 /* GDL_ALGO algorithm a at word 4a + j */
@@ -354,6 +368,32 @@
 #define EUL_GDL_ALGO_CN_MASK 0x7Fu
 #define EUL_GDL_ALGO_VETO_MASK 0x7Fu
 #define EUL_GDL_ALGO_PRESCALE_MASK 0x00FFFFFFu
+
+/* BDT_NODE node n of tree t at word 16t + n; words with n of 15 read as 0 */
+#define EUL_BDT_NUM_TREES 16u
+#define EUL_BDT_NODES 15u
+#define EUL_BDT_LEAVES 16u
+#define EUL_BDT_NODE_INDEX(t, n) (16u * (unsigned)(t) + (unsigned)(n))
+#define EUL_BDT_NODE_THR_SHIFT 0u
+#define EUL_BDT_NODE_THR_MASK 0x0000FFFFu
+#define EUL_BDT_NODE_FEATURE_SHIFT 16u
+#define EUL_BDT_NODE_FEATURE_MASK 0x003F0000u
+
+/* feature index of quantity q of entry e of sorted list l (0 e/gamma, 1 jets,
+   2 muons, 3 taus); indices 48 to 63 read as 0 */
+#define EUL_BDT_FEATURE(l, e, q) (12u * (unsigned)(l) + 3u * (unsigned)(e) + (unsigned)(q))
+#define EUL_BDT_NUM_FEATURES 48u
+
+/* BDT_LEAF leaf k of tree t at word 16t + k, a signed 12-bit value */
+#define EUL_BDT_LEAF_INDEX(t, k) (16u * (unsigned)(t) + (unsigned)(k))
+#define EUL_BDT_LEAF_VALUE_SHIFT 0u
+#define EUL_BDT_LEAF_VALUE_MASK 0x00000FFFu
+
+/* readout record, 64-bit beats with tlast on the last one */
+#define EUL_RECORD_BEATS 29u
+#define EUL_RECORD_SCORE_BEAT 28u
+#define EUL_RECORD_SCORE_SHIFT 0u
+#define EUL_RECORD_SCORE_MASK 0x000000000000FFFFull
 
 /* rate counters, read-only and outside the bank windows */
 #define EUL_RATE_BASE 0x8000u

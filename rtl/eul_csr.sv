@@ -31,9 +31,12 @@ module eul_csr
     input  tbl_rsp_t                      cal_tbl_rsp_i,
     output tbl_req_t                      gdl_tbl_req_o,
     input  tbl_rsp_t                      gdl_tbl_rsp_i,
+    output tbl_req_t                      bdt_tbl_req_o,
+    input  tbl_rsp_t                      bdt_tbl_rsp_i,
     output logic                          copy_o,
     input  logic                          cal_copy_done_i,
     input  logic                          gdl_copy_done_i,
+    input  logic                          bdt_copy_done_i,
     input  logic                          tables_ready_i,
     output logic                          rate_req_o,
     output logic         [ RateWordW-1:0] rate_word_o,
@@ -129,6 +132,7 @@ module eul_csr
   logic is_active;
   logic is_cal_tbl;
   logic is_gdl_tbl;
+  logic is_bdt_tbl;
   logic is_table;
   logic is_rate;
   logic writable;
@@ -162,7 +166,10 @@ module eul_csr
     is_gdl_tbl = paddr_i[15:13] == GdlTblBase[15:13] &&
         ((32'(tbl_word) - GdlCondWord0 < GdlCondWords) ||
          (32'(tbl_word) - GdlAlgoWord0 < GdlAlgoWords));
-    is_table = is_cal_tbl || is_gdl_tbl;
+    is_bdt_tbl = paddr_i[15:13] == GdlTblBase[15:13] &&
+        ((32'(tbl_word) - BdtNodeWord0 < BdtNodeWords) ||
+         (32'(tbl_word) - BdtLeafWord0 < BdtLeafWords));
+    is_table = is_cal_tbl || is_gdl_tbl || is_bdt_tbl;
     is_rate = page == PageRate && 32'(gword) < NumRateWords;
 
     writable = is_ctrl || is_events || |is_lane_en || |is_lane_err || is_shadow || is_table;
@@ -240,7 +247,7 @@ module eul_csr
   logic reg_write;
   logic [31:0] wmask;
 
-  assign tbl_busy = cal_tbl_req_o.req || gdl_tbl_req_o.req || rate_req_o;
+  assign tbl_busy = cal_tbl_req_o.req || gdl_tbl_req_o.req || bdt_tbl_req_o.req || rate_req_o;
   assign start_access = psel_i && !pready_o && !tbl_busy;
   assign complete = pready_o && psel_i && penable_i;
   assign reg_write = complete && reg_access_q && pwrite_i && !pslverr_o;
@@ -269,6 +276,7 @@ module eul_csr
       reg_access_q  <= 1'b0;
       cal_tbl_req_o <= '0;
       gdl_tbl_req_o <= '0;
+      bdt_tbl_req_o <= '0;
       rate_req_o    <= 1'b0;
       rate_word_o   <= '0;
     end else begin
@@ -286,6 +294,8 @@ module eul_csr
             reg_access_q <= 1'b0;
             if (is_cal_tbl) begin
               cal_tbl_req_o <= tbl_req;
+            end else if (is_bdt_tbl) begin
+              bdt_tbl_req_o <= tbl_req;
             end else begin
               gdl_tbl_req_o <= tbl_req;
             end
@@ -309,6 +319,12 @@ module eul_csr
         pready_o          <= 1'b1;
         pslverr_o         <= 1'b0;
         prdata_o          <= gdl_tbl_req_o.we ? '0 : gdl_tbl_rsp_i.rdata;
+      end
+      if (bdt_tbl_req_o.req && bdt_tbl_rsp_i.ack) begin
+        bdt_tbl_req_o.req <= 1'b0;
+        pready_o          <= 1'b1;
+        pslverr_o         <= 1'b0;
+        prdata_o          <= bdt_tbl_req_o.we ? '0 : bdt_tbl_rsp_i.rdata;
       end
       if (rate_req_o && rate_rsp_i.ack) begin
         rate_req_o <= 1'b0;
@@ -409,6 +425,7 @@ module eul_csr
   logic [DrainW-1:0] drain_q;
   logic cal_done_q;
   logic gdl_done_q;
+  logic bdt_done_q;
   logic copy_now;
 
   assign copy_now = swap_state_q == SwapDrain && drain_q == '0;
@@ -419,6 +436,7 @@ module eul_csr
       drain_q      <= '0;
       cal_done_q   <= 1'b0;
       gdl_done_q   <= 1'b0;
+      bdt_done_q   <= 1'b0;
       copy_o       <= 1'b0;
     end else begin
       copy_o <= copy_now;
@@ -440,12 +458,15 @@ module eul_csr
             swap_state_q <= SwapCopy;
             cal_done_q   <= 1'b0;
             gdl_done_q   <= 1'b0;
+            bdt_done_q   <= 1'b0;
           end
         end
         SwapCopy: begin
           cal_done_q <= cal_done_q || cal_copy_done_i;
           gdl_done_q <= gdl_done_q || gdl_copy_done_i;
-          if ((cal_done_q || cal_copy_done_i) && (gdl_done_q || gdl_copy_done_i)) begin
+          bdt_done_q <= bdt_done_q || bdt_copy_done_i;
+          if ((cal_done_q || cal_copy_done_i) && (gdl_done_q || gdl_copy_done_i) &&
+              (bdt_done_q || bdt_copy_done_i)) begin
             swap_state_q <= SwapIdle;
           end
         end
@@ -497,15 +518,19 @@ module eul_csr
   // tables
   `EUL_ASSERT(CalReqHeld, cal_tbl_req_o.req && !cal_tbl_rsp_i.ack |=> $stable(cal_tbl_req_o))
   `EUL_ASSERT(GdlReqHeld, gdl_tbl_req_o.req && !gdl_tbl_rsp_i.ack |=> $stable(gdl_tbl_req_o))
-  `EUL_ASSERT(OneTableReq, !(cal_tbl_req_o.req && gdl_tbl_req_o.req))
-  `EUL_ASSERT(NoTableReqWhilePending, cal_tbl_req_o.req || gdl_tbl_req_o.req |-> !swap_pend)
+  `EUL_ASSERT(BdtReqHeld, bdt_tbl_req_o.req && !bdt_tbl_rsp_i.ack |=> $stable(bdt_tbl_req_o))
+  `EUL_ASSERT(OneTableReq, $onehot0({cal_tbl_req_o.req, gdl_tbl_req_o.req, bdt_tbl_req_o.req}))
+  `EUL_ASSERT(NoTableReqWhilePending,
+              cal_tbl_req_o.req || gdl_tbl_req_o.req || bdt_tbl_req_o.req |-> !swap_pend)
+  `EUL_ASSERT(BdtReqInWindow, bdt_tbl_req_o.req |-> bdt_tbl_req_o.addr[10:8] inside {3'h5, 3'h6})
   `EUL_ASSERT(CopyAfterApply, copy_o |-> swap_state_q == SwapCopy)
   `EUL_ASSERT(CopyLeavesBanksEqual, swap_state_q == SwapCopy |-> bank_words[0] == bank_words[1])
 
   // rate counters
   `EUL_ASSERT(RateReqHeld, rate_req_o && !rate_rsp_i.ack |=> rate_req_o && $stable(rate_word_o))
   `EUL_ASSERT(RateReqAtSetup, $rose(rate_req_o) |-> $past(psel_i && !penable_i))
-  `EUL_ASSERT(RateReqAlone, rate_req_o |-> !cal_tbl_req_o.req && !gdl_tbl_req_o.req)
+  `EUL_ASSERT(RateReqAlone,
+              rate_req_o |-> !cal_tbl_req_o.req && !gdl_tbl_req_o.req && !bdt_tbl_req_o.req)
 
   // clear timing
   `EUL_SINCE_RESET(settled_q, 8)
@@ -514,8 +539,8 @@ module eul_csr
   `EUL_ASSERT(LaneClearHeld,
               ctrl_o.cnt_clear |-> err_cnt_clear_o ##1 err_cnt_clear_o ##1 err_cnt_clear_o)
 `ifndef SYNTHESIS
-  // a swap as seen at the pins: pending from an accepted SWAP write until both
-  // table copies report done
+  // a swap as seen at the pins: pending from an accepted SWAP write until every
+  // table copy reports done
   localparam int unsigned AgeW = 8;
   localparam logic [AgeW-1:0] CopyEarliest = AgeW'(L1aLatency - CyclesPerXing - 1);
   localparam logic [AgeW-1:0] ClearLatest = AgeW'(L1aLatency + 50 - 1);
@@ -530,8 +555,10 @@ module eul_csr
   logic copying_q;
   logic cal_seen_q;
   logic gdl_seen_q;
+  logic bdt_seen_q;
   logic cal_seen;
   logic gdl_seen;
+  logic bdt_seen;
   logic setup_err_q;
   logic setup_status_q;
   logic setup_pend_q;
@@ -543,6 +570,7 @@ module eul_csr
   assign copying = copying_q || copy_o;
   assign cal_seen = cal_seen_q || (copying && cal_copy_done_i);
   assign gdl_seen = gdl_seen_q || (copying && gdl_copy_done_i);
+  assign bdt_seen = bdt_seen_q || (copying && bdt_copy_done_i);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -552,6 +580,7 @@ module eul_csr
       copying_q <= 1'b0;
       cal_seen_q <= 1'b0;
       gdl_seen_q <= 1'b0;
+      bdt_seen_q <= 1'b0;
       setup_err_q <= 1'b0;
       setup_status_q <= 1'b0;
       setup_pend_q <= 1'b0;
@@ -559,7 +588,7 @@ module eul_csr
       if (pin_swap_write) begin
         pin_pend_q <= 1'b1;
         pin_applied_q <= 1'b0;
-      end else if (cal_seen && gdl_seen) begin
+      end else if (cal_seen && gdl_seen && bdt_seen) begin
         pin_pend_q <= 1'b0;
       end
       if (tcs_status_i.swap_applied) begin
@@ -568,14 +597,16 @@ module eul_csr
       end else if (pin_age_q != '1) begin
         pin_age_q <= pin_age_q + 1'b1;
       end
-      if (cal_seen && gdl_seen) begin
+      if (cal_seen && gdl_seen && bdt_seen) begin
         copying_q  <= 1'b0;
         cal_seen_q <= 1'b0;
         gdl_seen_q <= 1'b0;
+        bdt_seen_q <= 1'b0;
       end else begin
         copying_q  <= copying;
         cal_seen_q <= cal_seen;
         gdl_seen_q <= gdl_seen;
+        bdt_seen_q <= bdt_seen;
       end
       if (psel_i && !penable_i) begin
         setup_err_q <= pin_pend_q && pin_protected;

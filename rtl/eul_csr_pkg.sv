@@ -106,7 +106,8 @@ package eul_csr_pkg;
   localparam logic [3:0] PageActive = 4'h2;
   localparam logic [3:0] PageRate = 4'h8;
 
-  // tables, word ranges relative to the owner's base
+  // tables, word ranges relative to the owner's base; the tree tables share the
+  // base of the decision tables
   localparam logic [15:0] CalTblBase = 16'h4000;
   localparam logic [15:0] GdlTblBase = 16'h6000;
   localparam int unsigned CalMaskWord0 = 'h000;
@@ -117,6 +118,10 @@ package eul_csr_pkg;
   localparam int unsigned GdlCondWords = 1024;
   localparam int unsigned GdlAlgoWord0 = 'h400;
   localparam int unsigned GdlAlgoWords = 256;
+  localparam int unsigned BdtNodeWord0 = 'h500;
+  localparam int unsigned BdtNodeWords = 256;
+  localparam int unsigned BdtLeafWord0 = 'h600;
+  localparam int unsigned BdtLeafWords = 256;
 
   // rate counters, pre and post of each algorithm
   localparam int unsigned NumRateWords = 2 * NumAlgos;

@@ -24,12 +24,12 @@ module eul_daq
   // record geometry
   localparam int unsigned BeatsPerWord = 4;
   localparam int unsigned WordW = BeatsPerWord * AxiDataW;
-  localparam int unsigned ImageWords = RecordBeats / BeatsPerWord;
-  localparam int unsigned RecordWords = Beats / BeatsPerWord;
+  localparam int unsigned ImageWords = (RecordBeats + BeatsPerWord - 1) / BeatsPerWord;
+  localparam int unsigned RecordWords = (Beats + BeatsPerWord - 1) / BeatsPerWord;
   localparam int unsigned WordIdxW = $clog2(RecordWords);
   localparam int unsigned SlotW = $clog2(Slots);
-  // slots sit a power of two words apart so that the address is {slot, word};
-  // the product leaves one word of every slot and the top four slots unused
+  // slots sit a power of two words apart so that the address is {slot, word},
+  // which leaves the top four slots unused
   localparam int unsigned RamAddrW = SlotW + WordIdxW;
   localparam int unsigned RamDepth = 1 << RamAddrW;
   localparam int unsigned ErrHiW = NumLanes - NumCalLanes;
@@ -38,7 +38,10 @@ module eul_daq
   localparam logic [WordIdxW-1:0] LastWord = WordIdxW'(RecordWords - 1);
   localparam int unsigned BeatIdxW = $clog2(BeatsPerWord);
   localparam logic [BeatIdxW-1:0] LastBeat = BeatIdxW'(BeatsPerWord - 1);
+  // the last word of a record may be partly used, and its other beats are never sent
+  localparam logic [BeatIdxW-1:0] EndBeat = BeatIdxW'((Beats - 1) % BeatsPerWord);
   localparam int unsigned SumsWord = 5;
+  localparam int unsigned ScoreBeat = 28;
 
   // lane errors wait from TLaneErr to TVector, and the decision comes
   // L1aLatency - TVector cycles after the vector
@@ -49,8 +52,14 @@ module eul_daq
 
   // record pointers wrap by overflow, and every record held and every crossing
   // awaiting its decision may own a slot
-  if (Beats % BeatsPerWord != 0 || RecordWords < 2 || RecordWords > ImageWords) begin : gen_bad_beats
-    $error("eul_daq: Beats must be two to seven whole words");
+  if (Beats > RecordBeats || RecordWords < 2) begin : gen_bad_beats
+    $error("eul_daq: Beats must fill two words and stay within RecordBeats");
+  end
+  if (RecordWords < ImageWords && Beats % BeatsPerWord != 0) begin : gen_bad_short
+    $error("eul_daq: a shortened record must end with the whole sums word");
+  end
+  if (ScoreBeat != RecordBeats - 1) begin : gen_bad_score
+    $error("eul_daq: the score is the last beat of the record");
   end
   if (Records < 2 || Records > 8 || (Records & (Records - 1)) != 0) begin : gen_bad_records
     $error("eul_daq: Records must be a power of two from 2 to 8");
@@ -190,6 +199,7 @@ module eul_daq
   logic [1:0] buf_cnt_q;
   logic [BeatIdxW-1:0] beat_q;
   logic out_load;
+  logic out_end;
   logic buf_pop;
   logic tvalid_q;
   logic [AxiDataW-1:0] tdata_q;
@@ -327,6 +337,7 @@ module eul_daq
         tau_word(tvec_i.tau[2*b+1]), tau_word(tvec_i.tau[2*b])
       };
     end
+    body[ScoreBeat/BeatsPerWord][ScoreBeat%BeatsPerWord] = AxiDataW'(unsigned'(tvec_i.score));
   end
 
   always_comb begin
@@ -501,7 +512,8 @@ module eul_daq
   // output register
 
   assign out_load = (buf_cnt_q != '0) && (!tvalid_q || m_axis_tready_i);
-  assign buf_pop  = out_load && (beat_q == LastBeat);
+  assign out_end  = beat_q == (buf_last_q[buf_rd_q] ? EndBeat : LastBeat);
+  assign buf_pop  = out_load && out_end;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -520,9 +532,9 @@ module eul_daq
       end
       buf_cnt_q <= buf_cnt_q + 2'(rd_valid_q) - 2'(buf_pop);
       if (out_load) begin
-        beat_q   <= beat_q + 1'b1;
+        beat_q   <= out_end ? '0 : beat_q + 1'b1;
         tvalid_q <= 1'b1;
-        tlast_q  <= buf_last_q[buf_rd_q] && (beat_q == LastBeat);
+        tlast_q  <= buf_last_q[buf_rd_q] && out_end;
       end else if (m_axis_tready_i) begin
         tvalid_q <= 1'b0;
         tlast_q  <= 1'b0;
@@ -668,7 +680,7 @@ module eul_daq
   `EUL_ASSERT(LaneErrQueueRoom, err_push && !err_pop |-> err_cnt_q < (ErrPtrW + 1)'(ErrDepth))
   `EUL_ASSERT(VectorHeldDuringBurst, burst_q && !tvec_i.valid |-> $stable
                                      ({tvec_i.tag, tvec_i.eg, tvec_i.jet, tvec_i.mu, tvec_i.tau,
-                                       tvec_i.vtx, tvec_i.sums}))
+                                       tvec_i.vtx, tvec_i.sums, tvec_i.score}))
   `EUL_ASSERT(VectorNotDuringBurst, tvec_i.valid |-> !burst_q)
   `EUL_ASSERT(VertexBinZeroWhenNone, tvec_i.valid && !tvec_i.vtx.found |-> tvec_i.vtx.bin == '0)
   `EUL_ASSERT(PendingRoom, vec_take && !dec_take |-> pend_cnt_q < (PendPtrW + 1)'(PendDepth))

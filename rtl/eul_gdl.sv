@@ -17,6 +17,7 @@ module eul_gdl
     input  mu_list_t           mu_i,
     input  tau_list_t          tau_i,
     input  sums_t              sums_i,
+    input  score_t             score_i,
     input  gdl_cfg_t     [1:0] cfg_i,
     input  tbl_req_t           tbl_req_i,
     output tbl_rsp_t           tbl_rsp_o,
@@ -53,6 +54,10 @@ module eul_gdl
 
   if (TVector != TEgCat + 1) begin : g_vector_check
     $error("trigger vector is registered from the e/gamma list");
+  end
+
+  if (TScore != TEgCat) begin : g_score_check
+    $error("the score is taken into the trigger vector with the e/gamma list");
   end
 
   if (MuPairHold >= MuHold) begin : g_mu_pair_check
@@ -126,13 +131,14 @@ module eul_gdl
     end else begin
       tvec_q.valid <= eg_i.valid;
       if (eg_i.valid) begin
-        tvec_q.tag  <= eg_i.tag;
-        tvec_q.eg   <= eg_i.eg;
-        tvec_q.jet  <= jet_q[JetHold-1].jet;
-        tvec_q.mu   <= mu_q[MuHold-1].mu;
-        tvec_q.tau  <= tau_q[TauHold-1].tau;
-        tvec_q.vtx  <= eg_i.vtx;
-        tvec_q.sums <= sums_q[SumHold-1];
+        tvec_q.tag   <= eg_i.tag;
+        tvec_q.eg    <= eg_i.eg;
+        tvec_q.jet   <= jet_q[JetHold-1].jet;
+        tvec_q.mu    <= mu_q[MuHold-1].mu;
+        tvec_q.tau   <= tau_q[TauHold-1].tau;
+        tvec_q.vtx   <= eg_i.vtx;
+        tvec_q.sums  <= sums_q[SumHold-1];
+        tvec_q.score <= score_i.score;
       end
     end
   end
@@ -422,6 +428,7 @@ module eul_gdl
           .mu_i        (tvec_q.mu),
           .tau_i       (tvec_q.tau),
           .sum_bits_i  (tvec_q.sums.bits),
+          .score_i     (tvec_q.score),
           .pair_i      (pair),
           .cond_o      (eng_cond_out[e])
       );
@@ -545,6 +552,8 @@ module eul_gdl
   `EUL_ASSERT(MuTag, eg_i.valid |-> mu_q[MuHold-1].valid && mu_q[MuHold-1].tag == eg_i.tag)
   `EUL_ASSERT(TauTag, eg_i.valid |-> tau_q[TauHold-1].valid && tau_q[TauHold-1].tag == eg_i.tag)
   `EUL_ASSERT(SumsTag, eg_i.valid |-> sums_q[SumHold-1].valid && sums_q[SumHold-1].tag == eg_i.tag)
+  `EUL_ASSERT(ScoreWithEg, score_i.valid == eg_i.valid)
+  `EUL_ASSERT(ScoreTag, score_i.valid |-> score_i.tag == eg_i.tag)
   `EUL_ASSERT(EgAfterSums,
               eg_i.valid |-> !sums_i.valid && !jet_i.valid && !mu_i.valid && !tau_i.valid)
 

@@ -16,6 +16,7 @@ module eul_gdl_eng
     input  muon_t       [ NumMuSorted-1:0]                     mu_i,
     input  tau_t        [NumTauSorted-1:0]                     tau_i,
     input  logic        [            31:0]                     sum_bits_i,
+    input  logic signed [      ScoreW-1:0]                     score_i,
     input  pair_set_t                                          pair_i,
     output logic        [      Copies-1:0][CondsPerEngine-1:0] cond_o
 );
@@ -227,6 +228,7 @@ module eul_gdl_eng
   cond_type_e kind_q;
   logic [MinCountW-1:0] min_count_q;
   logic sum_bit_q;
+  logic score_q;
   logic same_q;
   logic swap_q;
 
@@ -240,6 +242,7 @@ module eul_gdl_eng
       kind_q <= CondFalse;
       min_count_q <= '0;
       sum_bit_q <= 1'b0;
+      score_q <= 1'b0;
       same_q <= 1'b0;
       swap_q <= 1'b0;
     end else begin
@@ -252,6 +255,7 @@ module eul_gdl_eng
         kind_q <= word_kind_q;
         min_count_q <= word_min_count_q;
         sum_bit_q <= sum_bits_i[{cuts_a_q.thr[2:0], obj_a_q[0][1:0]}];
+        score_q <= score_i >= signed'(cuts_a_q.thr);
         same_q <= (obj_a_q[0] == obj_b_q[0]);
         swap_q <= (obj_a_q[0] > obj_b_q[0]);
       end
@@ -299,6 +303,7 @@ module eul_gdl_eng
       CondSumBit: cond_d = sum_bit_q;
       CondTrue:   cond_d = 1'b1;
       CondPair:   cond_d = pair_hit;
+      CondScore:  cond_d = score_q;
       default:    cond_d = 1'b0;
     endcase
   end

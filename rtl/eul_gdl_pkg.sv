@@ -17,14 +17,14 @@ package eul_gdl_pkg;
   localparam int unsigned AlgoWords = 4;
   localparam int unsigned AlgoWordIdxW = 2;
 
-  // condition types, 5 to 7 are reserved and read as false
+  // condition types, 6 and 7 are reserved and read as false
   typedef enum logic [2:0] {
     CondFalse  = 3'd0,
     CondCount  = 3'd1,
     CondSumBit = 3'd2,
     CondTrue   = 3'd3,
     CondPair   = 3'd4,
-    CondRes5   = 3'd5,
+    CondScore  = 3'd5,
     CondRes6   = 3'd6,
     CondRes7   = 3'd7
   } cond_type_e;

@@ -64,6 +64,7 @@ module eul_top
   jet_list_t jet_list;
   mu_list_t mu_list;
   eg_cat_list_t eg_cat_list;
+  score_t score;
   algo_res_t algo_res;
   tvec_t tvec;
   decision_t decision;
@@ -82,16 +83,20 @@ module eul_top
   tbl_rsp_t cal_tbl_rsp;
   tbl_req_t gdl_tbl_req;
   tbl_rsp_t gdl_tbl_rsp;
+  tbl_req_t bdt_tbl_req;
+  tbl_rsp_t bdt_tbl_rsp;
   logic cfg_copy;
   logic cal_copy_done;
   logic gdl_copy_done;
+  logic bdt_copy_done;
   logic cal_clear_done;
   logic gdl_clear_done;
+  logic bdt_clear_done;
   logic [NumLanes-1:0] lane_en;
   logic [NumLanes-1:0] lane_err_clr;
   lane_status_t [NumLanes-1:0] lane_status;
 
-  assign tables_ready = cal_clear_done & gdl_clear_done;
+  assign tables_ready = cal_clear_done & gdl_clear_done & bdt_clear_done;
 
   eul_rst_sync u_rst_sync (
       .clk_i (clk_i),
@@ -259,6 +264,21 @@ module eul_top
       .eg_cat_o (eg_cat_list)
   );
 
+  eul_bdt u_bdt (
+      .clk_i       (clk_i),
+      .rst_ni      (rst_n),
+      .eg_list_i   (eg_list),
+      .jet_i       (jet_list),
+      .mu_i        (mu_list),
+      .tau_i       (tau_list),
+      .tbl_req_i   (bdt_tbl_req),
+      .tbl_rsp_o   (bdt_tbl_rsp),
+      .copy_i      (cfg_copy),
+      .copy_done_o (bdt_copy_done),
+      .clear_done_o(bdt_clear_done),
+      .score_o     (score)
+  );
+
   eul_gdl u_gdl (
       .clk_i       (clk_i),
       .rst_ni      (rst_n),
@@ -268,6 +288,7 @@ module eul_top
       .mu_i        (mu_list),
       .tau_i       (tau_list),
       .sums_i      (sums),
+      .score_i     (score),
       .cfg_i       (gdl_cfg),
       .tbl_req_i   (gdl_tbl_req),
       .tbl_rsp_o   (gdl_tbl_rsp),
@@ -346,9 +367,12 @@ module eul_top
       .cal_tbl_rsp_i  (cal_tbl_rsp),
       .gdl_tbl_req_o  (gdl_tbl_req),
       .gdl_tbl_rsp_i  (gdl_tbl_rsp),
+      .bdt_tbl_req_o  (bdt_tbl_req),
+      .bdt_tbl_rsp_i  (bdt_tbl_rsp),
       .copy_o         (cfg_copy),
       .cal_copy_done_i(cal_copy_done),
       .gdl_copy_done_i(gdl_copy_done),
+      .bdt_copy_done_i(bdt_copy_done),
       .tables_ready_i (tables_ready),
       .rate_req_o     (rate_req),
       .rate_word_o    (rate_word),

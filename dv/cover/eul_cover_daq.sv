@@ -7,6 +7,7 @@ module eul_cover_daq (
     input logic tvalid_i,
     input logic tready_i,
     input logic tlast_i,
+    input logic score_sign_i,
     input logic head_write_i,
     input logic vtx_found_i
 );
@@ -27,6 +28,9 @@ module eul_cover_daq (
 
   `EUL_COVER(RecordVertexFound, head_write_i && vtx_found_i)
 
+  // the score is the last beat
+  `EUL_COVER(RecordScoreNegative, tvalid_i && tready_i && tlast_i && score_sign_i)
+
 endmodule
 
 bind eul_daq eul_cover_daq u_cover (
@@ -35,6 +39,7 @@ bind eul_daq eul_cover_daq u_cover (
     .tvalid_i    (m_axis_tvalid_o),
     .tready_i    (m_axis_tready_i),
     .tlast_i     (m_axis_tlast_o),
+    .score_sign_i(m_axis_tdata_o[ScoreW-1]),
     .head_write_i(wr_head),
     .vtx_found_i (hdr_q.vtx.found)
 );

@@ -15,10 +15,12 @@ module csr_copy
     input logic         [ApbDataW/8-1:0] pstrb_i,
     input tbl_rsp_t                      cal_tbl_rsp_i,
     input tbl_rsp_t                      gdl_tbl_rsp_i,
+    input tbl_rsp_t                      bdt_tbl_rsp_i,
     input tbl_rsp_t                      rate_rsp_i,
     input logic                          rate_ready_i,
     input logic                          cal_copy_done_i,
     input logic                          gdl_copy_done_i,
+    input logic                          bdt_copy_done_i,
     input logic                          tables_ready_i,
     input tcs_status_t                   tcs_status_i,
     input lane_status_t [  NumLanes-1:0] lane_status_i,
@@ -81,6 +83,7 @@ module csr_copy
   logic pslverr;
   tbl_req_t cal_tbl_req;
   tbl_req_t gdl_tbl_req;
+  tbl_req_t bdt_tbl_req;
   logic copy;
   ctrl_t ctrl;
   logic rate_req;
@@ -112,9 +115,12 @@ module csr_copy
       .cal_tbl_rsp_i  (cal_tbl_rsp_i),
       .gdl_tbl_req_o  (gdl_tbl_req),
       .gdl_tbl_rsp_i  (gdl_tbl_rsp_i),
+      .bdt_tbl_req_o  (bdt_tbl_req),
+      .bdt_tbl_rsp_i  (bdt_tbl_rsp_i),
       .copy_o         (copy),
       .cal_copy_done_i(cal_copy_done_i),
       .gdl_copy_done_i(gdl_copy_done_i),
+      .bdt_copy_done_i(bdt_copy_done_i),
       .tables_ready_i (tables_ready_i),
       .ctrl_o         (ctrl),
       .lane_en_o      (),
@@ -166,7 +172,7 @@ module csr_copy
       if (tcs_status_i.swap_applied) begin
         assume (armed_q);
       end
-      if (cal_copy_done_i || gdl_copy_done_i) begin
+      if (cal_copy_done_i || gdl_copy_done_i || bdt_copy_done_i) begin
         assume (copying_q);
       end
       if (cal_tbl_rsp_i.ack) begin
@@ -174,6 +180,9 @@ module csr_copy
       end
       if (gdl_tbl_rsp_i.ack) begin
         assume (gdl_tbl_req.req);
+      end
+      if (bdt_tbl_rsp_i.ack) begin
+        assume (bdt_tbl_req.req);
       end
       if (rate_rsp_i.ack) begin
         assume (rate_req);
@@ -239,7 +248,8 @@ module csr_copy
   assign complete = psel_i && penable_i && pready;
   assign pend = u_csr.swap_state_q != 2'd0;
   assign copy_end = u_csr.swap_state_q == 2'd3 &&
-      (u_csr.cal_done_q || cal_copy_done_i) && (u_csr.gdl_done_q || gdl_copy_done_i);
+      (u_csr.cal_done_q || cal_copy_done_i) && (u_csr.gdl_done_q || gdl_copy_done_i) &&
+      (u_csr.bdt_done_q || bdt_copy_done_i);
   assign active = tcs_status_i.active_bank;
 
   always_comb begin
@@ -304,11 +314,13 @@ module csr_copy
           assert ((u_csr.bank_words[b][w] & ~spec_mask(BankWordW'(w))) == '0);
         end
       end
-      assert (!(cal_tbl_req.req || gdl_tbl_req.req) || (!pend && psel_q && !pready_q));
-      assert (!(cal_tbl_req.req && gdl_tbl_req.req));
+      assert (!(cal_tbl_req.req || gdl_tbl_req.req || bdt_tbl_req.req) ||
+              (!pend && psel_q && !pready_q));
+      assert (!(cal_tbl_req.req && gdl_tbl_req.req) && !(cal_tbl_req.req && bdt_tbl_req.req) &&
+              !(gdl_tbl_req.req && bdt_tbl_req.req));
       assert (!rate_req || (psel_q && !pready_q && paddr_q[15:12] == PageRate));
-      assert (!rate_req || !(cal_tbl_req.req || gdl_tbl_req.req));
-      assert (!(cal_tbl_req.req || gdl_tbl_req.req) ||
+      assert (!rate_req || !(cal_tbl_req.req || gdl_tbl_req.req || bdt_tbl_req.req));
+      assert (!(cal_tbl_req.req || gdl_tbl_req.req || bdt_tbl_req.req) ||
               (paddr_q[15:14] == 2'b01 && !u_csr.reg_access_q));
       assert (!pready || u_csr.reg_access_q || paddr_q[15:14] == 2'b01 ||
               paddr_q[15:12] == PageRate);

@@ -23,8 +23,10 @@ module csr_swap
     input logic         [ApbDataW/8-1:0] pstrb_i,
     input tbl_rsp_t                      cal_tbl_rsp_i,
     input tbl_rsp_t                      gdl_tbl_rsp_i,
+    input tbl_rsp_t                      bdt_tbl_rsp_i,
     input logic                          cal_copy_done_i,
     input logic                          gdl_copy_done_i,
+    input logic                          bdt_copy_done_i,
     input lane_status_t [  NumLanes-1:0] lane_status_i,
     input logic         [           3:0] records_i
 );
@@ -55,6 +57,7 @@ module csr_swap
   logic [ApbDataW/8-1:0] pstrb_q;
   logic cal_copying_q;
   logic gdl_copying_q;
+  logic bdt_copying_q;
   logic [AgeW-1:0] copy_age_q;
 
   logic [ApbDataW-1:0] prdata;
@@ -71,6 +74,7 @@ module csr_swap
   tcs_cfg_t [1:0] tcs_cfg;
   tbl_req_t cal_tbl_req;
   tbl_req_t gdl_tbl_req;
+  tbl_req_t bdt_tbl_req;
   logic copy;
   ctrl_t ctrl;
   logic [NumLanes-1:0] lane_en;
@@ -98,7 +102,10 @@ module csr_swap
       if (gdl_copy_done_i) begin
         assume (gdl_copying_q);
       end
-      if (cal_copying_q || gdl_copying_q) begin
+      if (bdt_copy_done_i) begin
+        assume (bdt_copying_q);
+      end
+      if (cal_copying_q || gdl_copying_q || bdt_copying_q) begin
         assume (copy_age_q < AgeW'(CopyCycles));
       end
     end
@@ -135,9 +142,12 @@ module csr_swap
       .cal_tbl_rsp_i  (cal_tbl_rsp_i),
       .gdl_tbl_req_o  (gdl_tbl_req),
       .gdl_tbl_rsp_i  (gdl_tbl_rsp_i),
+      .bdt_tbl_req_o  (bdt_tbl_req),
+      .bdt_tbl_rsp_i  (bdt_tbl_rsp_i),
       .copy_o         (copy),
       .cal_copy_done_i(cal_copy_done_i),
       .gdl_copy_done_i(gdl_copy_done_i),
+      .bdt_copy_done_i(bdt_copy_done_i),
       .tables_ready_i (tables_ready_i),
       .ctrl_o         (ctrl),
       .lane_en_o      (lane_en),
@@ -192,7 +202,7 @@ module csr_swap
   assign start  = started_q ? (phase_q == '0) : strobe_i;
   assign marker = start && ((orbit_i && !orbit_prev_q) || marker_pend_q);
 
-  // a swap: pending from an accepted SWAP write until both copies are done,
+  // a swap: pending from an accepted SWAP write until every copy is done,
   // due at the first marker crossing two or more cycles after the write
   logic complete;
   logic swap_write;
@@ -216,8 +226,9 @@ module csr_swap
       pwdata_i[0] && !pslverr && !pend_q;
   assign protected_access = (paddr_i[15:12] == PageShadow && pwrite_i) || paddr_i[15:14] == 2'b01;
   assign swap_now = marker && armed_q;
-  assign copy_done = (cal_copying_q || gdl_copying_q) &&
-      !((cal_copying_q && !cal_copy_done_i) || (gdl_copying_q && !gdl_copy_done_i));
+  assign copy_done = (cal_copying_q || gdl_copying_q || bdt_copying_q) &&
+      !((cal_copying_q && !cal_copy_done_i) || (gdl_copying_q && !gdl_copy_done_i) ||
+        (bdt_copying_q && !bdt_copy_done_i));
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -234,6 +245,7 @@ module csr_swap
       pstrb_q <= '0;
       cal_copying_q <= 1'b0;
       gdl_copying_q <= 1'b0;
+      bdt_copying_q <= 1'b0;
       copy_age_q <= '0;
       pend_q <= 1'b0;
       written_q <= 1'b0;
@@ -266,10 +278,12 @@ module csr_swap
       if (copy) begin
         cal_copying_q <= 1'b1;
         gdl_copying_q <= 1'b1;
+        bdt_copying_q <= 1'b1;
         copy_age_q <= '0;
       end else begin
         cal_copying_q <= cal_copying_q && !cal_copy_done_i;
         gdl_copying_q <= gdl_copying_q && !gdl_copy_done_i;
+        bdt_copying_q <= bdt_copying_q && !bdt_copy_done_i;
         copy_age_q <= copy_age_q + AgeW'(copy_age_q != '1);
       end
 
@@ -337,13 +351,17 @@ module csr_swap
       assert (u_tcs.swap_pend_q == armed_q);
       assert (ctrl.swap_req == written_q);
       assert ((u_csr.swap_state_q != '0) == pend_q);
-      assert (!(cal_tbl_req.req || gdl_tbl_req.req) || (!pend_q && psel_q && !pready_q));
-      assert (!(cal_tbl_req.req && gdl_tbl_req.req));
+      assert (!(cal_tbl_req.req || gdl_tbl_req.req || bdt_tbl_req.req) ||
+              (!pend_q && psel_q && !pready_q));
+      assert (!(cal_tbl_req.req && gdl_tbl_req.req) && !(cal_tbl_req.req && bdt_tbl_req.req) &&
+              !(gdl_tbl_req.req && bdt_tbl_req.req));
       assert (!rate_req || (psel_q && !pready_q && paddr_q[15:12] == PageRate));
-      assert (!rate_req || !(cal_tbl_req.req || gdl_tbl_req.req));
+      assert (!rate_req || !(cal_tbl_req.req || gdl_tbl_req.req || bdt_tbl_req.req));
       assert (rate_req || u_tcs.u_rate.rd_state_q == '0);
-      assert (!(cal_tbl_req.req || gdl_tbl_req.req) ||
+      assert (!(cal_tbl_req.req || gdl_tbl_req.req || bdt_tbl_req.req) ||
               (paddr_q[15:14] == 2'b01 && !u_csr.reg_access_q));
+      assert (!bdt_tbl_req.req || (paddr_q[15:13] == 3'b011 && paddr_q[12:10] >= 3'b101 &&
+                                   paddr_q[12:10] <= 3'b110));
       assert (!pready || u_csr.reg_access_q || paddr_q[15:14] == 2'b01 ||
               paddr_q[15:12] == PageRate);
       if (psel_i && penable_i) begin
@@ -356,13 +374,15 @@ module csr_swap
       case (u_csr.swap_state_q)
         2'd1: assert (!applied_q || age_q == AgeW'(1));
         2'd2: assert (applied_q && 32'(u_csr.drain_q) == L1aLatency + 1 - 32'(age_q));
-        2'd3: assert (applied_q && (cal_copying_q || gdl_copying_q || copy));
+        2'd3: assert (applied_q && (cal_copying_q || gdl_copying_q || bdt_copying_q || copy));
         default: ;
       endcase
-      assert (copy == (u_csr.swap_state_q == 2'd3 && !cal_copying_q && !gdl_copying_q));
-      assert (!(cal_copying_q || gdl_copying_q) || u_csr.swap_state_q == 2'd3);
+      assert (copy == (u_csr.swap_state_q == 2'd3 && !cal_copying_q && !gdl_copying_q &&
+                       !bdt_copying_q));
+      assert (!(cal_copying_q || gdl_copying_q || bdt_copying_q) || u_csr.swap_state_q == 2'd3);
       if (u_csr.swap_state_q == 2'd3 && !copy) begin
-        assert (u_csr.cal_done_q == !cal_copying_q && u_csr.gdl_done_q == !gdl_copying_q);
+        assert (u_csr.cal_done_q == !cal_copying_q && u_csr.gdl_done_q == !gdl_copying_q &&
+                u_csr.bdt_done_q == !bdt_copying_q);
         assert (32'(age_q) == L1aLatency + 3 + 32'(copy_age_q));
       end
       if (copy) begin

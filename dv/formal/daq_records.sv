@@ -22,7 +22,9 @@ module daq_records
   localparam int unsigned PhaseW = $clog2(CyclesPerXing);
   localparam int unsigned BeatW = $clog2(Beats);
   localparam int unsigned TagW = 4;
-  localparam int unsigned RecordWords = Beats / 4;
+  localparam int unsigned RecordWords = (Beats + 3) / 4;
+  // beats sent from the last word of a record, which may be partly used
+  localparam int unsigned LastWordBeats = Beats - 4 * (RecordWords - 1);
   localparam int unsigned WordIdxW = $clog2(RecordWords);
   localparam int unsigned SlotW = $clog2(Slots);
   localparam int unsigned RecPtrW = $clog2(Records);
@@ -261,6 +263,19 @@ module daq_records
     return 5'(32'(value) % RecordWords);
   endfunction
 
+  // word of the record that holds beat index beat, and the word after the
+  // record when beat is past its end
+  function automatic logic [4:0] word_of(logic [5:0] beat);
+    return (32'(beat) >= Beats) ? 5'(RecordWords) : 5'(beat >> 2);
+  endfunction
+
+  function automatic logic [7:0] word_beats(logic last);
+    return last ? 8'(LastWordBeats) : 8'd4;
+  endfunction
+
+  logic [5:0] next_beat;
+  logic [7:0] pipe_beats;
+
   assign since_vector = 4'((32'(phase_q) + CyclesPerXing - VecPhase) % CyclesPerXing);
 
   always @(posedge clk_i) begin
@@ -318,29 +333,34 @@ module daq_records
       // words between the record queue and the pins, with the last word of
       // each record marked, and the records they still hold
       reads = 5'(u_daq.ram_ce_q && !u_daq.ram_we_q);
-      head  = wrap(5'((5'(beat_q) + 5'(tvalid)) >> 2));
+      next_beat = 6'(beat_q) + 6'(tvalid);
+      head = wrap(word_of(next_beat));
       assert (!u_daq.ram_last_q || (u_daq.ram_ce_q && !u_daq.ram_we_q));
       assert (!u_daq.rd_last_q || u_daq.rd_valid_q);
       assert (u_daq.buf_cnt_q <= 2'd2);
       assert (reads + 5'(u_daq.rd_valid_q) + 5'(u_daq.buf_cnt_q) <= 5'd2);
       assert (u_daq.buf_wr_q == (u_daq.buf_rd_q ^ u_daq.buf_cnt_q[0]));
-      assert (u_daq.beat_q == 2'(32'(beat_q) + 32'(tvalid)));
+      assert (u_daq.beat_q == ((32'(next_beat) >= Beats) ? 2'd0 : 2'(next_beat)));
       tail = 5'(tvalid && tlast);
+      pipe_beats = '0;
       for (int k = 0; k < 2; k++) begin
         if (k < 32'(u_daq.buf_cnt_q)) begin
           assert (u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)] == (wrap(head + 5'(k)) == LastWord));
           tail += 5'(u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)]);
+          pipe_beats += word_beats(u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)]);
         end
       end
       if (u_daq.rd_valid_q) begin
         assert (u_daq.rd_last_q == (wrap(head + 5'(u_daq.buf_cnt_q)) == LastWord));
         tail += 5'(u_daq.rd_last_q);
+        pipe_beats += word_beats(u_daq.rd_last_q);
       end
       if (reads != '0) begin
         assert (u_daq.ram_last_q == (wrap(
             head + 5'(u_daq.buf_cnt_q) + 5'(u_daq.rd_valid_q)
         ) == LastWord));
         tail += 5'(u_daq.ram_last_q);
+        pipe_beats += word_beats(u_daq.ram_last_q);
       end
       assert (5'(u_daq.rd_word_q) == wrap(
           head + 5'(u_daq.buf_cnt_q) + 5'(u_daq.rd_valid_q) + reads
@@ -348,10 +368,8 @@ module daq_records
       assert (5'(held_q) == 5'(u_daq.hdr_valid_q) + 5'(u_daq.rec_cnt_q) + tail);
       assert (u_daq.beat_q == '0 || u_daq.buf_cnt_q != '0);
       assert (u_daq.rec_cnt_q != '0 || u_daq.rd_word_q == '0);
-      assert (8'(Beats) * 8'(held_q) - 8'(beat_q) == 8'(tvalid) +
-              8'd4 * 8'(u_daq.buf_cnt_q) - 8'(u_daq.beat_q) +
-              8'd4 * (8'(u_daq.rd_valid_q) + 8'(reads)) +
-              8'd4 * (8'(RecordWords) * 8'(u_daq.rec_cnt_q) - 8'(u_daq.rd_word_q)) +
+      assert (8'(Beats) * 8'(held_q) - 8'(beat_q) == 8'(tvalid) + pipe_beats - 8'(u_daq.beat_q) +
+              8'(Beats) * 8'(u_daq.rec_cnt_q) - 8'd4 * 8'(u_daq.rd_word_q) +
               8'(Beats) * 8'(u_daq.hdr_valid_q));
       assert (u_daq.held_q == held_q && held_q <= 4'(BusyAt));
 
@@ -405,7 +423,7 @@ module daq_records
 
       // words on the way out, each at its place counted from the record at
       // the pins
-      next_word = 5'((5'(beat_q) + 5'(tvalid)) >> 2);
+      next_word = word_of(next_beat);
       assert (5'(tail) * 5'(RecordWords) == next_word + 5'(u_daq.buf_cnt_q) +
               5'(u_daq.rd_valid_q) + reads - 5'(u_daq.rd_word_q));
       for (int k = 0; k < 2; k++) begin

@@ -11,9 +11,9 @@ module tb_gdl;
   // conditions Dir0 to Dir0 + NumDir - 1 are directed conditions, each exposed alone by
   // algorithm DirAlgo0 + d; every third crossing is a directed scenario
   localparam int Dir0 = 64;
-  localparam int NumDir = 37;
+  localparam int NumDir = 42;
   localparam int DirAlgo0 = 64 - NumDir;
-  localparam int NumScenarios = 56;
+  localparam int NumScenarios = 66;
   // directed pairs come first, then the tau, list code and track isolation conditions
   localparam int NumDirPair = 20;
   localparam int DirTauPair = 26;
@@ -21,6 +21,7 @@ module tb_gdl;
   localparam int DirReserved = 30;
   localparam int DirIsoCount = 32;
   localparam int DirIsoPair = 34;
+  localparam int DirScore = 37;
   localparam int SumBitIdx = 19;
   localparam longint M2Max = 64'h0000_0000_FFFF_FFFF;
   localparam real Pi = 3.14159265358979323846;
@@ -33,6 +34,7 @@ module tb_gdl;
   mu_list_t mu;
   tau_list_t tau;
   sums_t sums;
+  score_t score;
   gdl_cfg_t [1:0] cfg;
   tbl_req_t req;
   tbl_rsp_t rsp;
@@ -52,6 +54,7 @@ module tb_gdl;
       .mu_i        (mu),
       .tau_i       (tau),
       .sums_i      (sums),
+      .score_i     (score),
       .cfg_i       (cfg),
       .tbl_req_i   (req),
       .tbl_rsp_o   (rsp),
@@ -76,6 +79,7 @@ module tb_gdl;
   muon_t [NumMuSorted-1:0] mus[RunXings];
   tau_t [NumTauSorted-1:0] taus[RunXings];
   sums_t sumv[RunXings];
+  logic signed [ScoreW-1:0] scores[RunXings];
   vtx_t vtxs[RunXings];
   int scen[RunXings];
 
@@ -96,6 +100,10 @@ module tb_gdl;
   int tau_false = 0;
   int iso_true = 0;
   int iso_false = 0;
+  int score_true = 0;
+  int score_false = 0;
+  int score_neg_thr_true = 0;
+  int score_neg_true = 0;
   int directed_checked = 0;
   int scen_seen[NumScenarios];
   longint m2_cfg[5];
@@ -221,6 +229,15 @@ module tb_gdl;
     return 0;
   endfunction
 
+  // score against the threshold of bits [20:5], both taken as two's complement integers
+  function automatic int as_signed16(logic [15:0] v);
+    return (int'(v) >= 32768) ? int'(v) - 65536 : int'(v);
+  endfunction
+
+  function automatic bit score_ref(int n, logic [191:0] w);
+    return as_signed16(16'(scores[n])) >= as_signed16(w[20:5]);
+  endfunction
+
   // reference for one condition
   function automatic bit cond_ref(int n, int i);
     logic [191:0] w;
@@ -243,6 +260,7 @@ module tb_gdl;
         return cnt >= int'(w[46:43]);
       end
       4: return pair_ref(n, w);
+      5: return score_ref(n, w);
       default: return 0;
     endcase
   endfunction
@@ -265,6 +283,12 @@ module tb_gdl;
           cond_img[tags[n].bank][i][38]) begin
         if (c[i]) iso_true++;
         else iso_false++;
+      end
+      if (cond_img[tags[n].bank][i][2:0] == 3'd5) begin
+        if (c[i]) score_true++;
+        else score_false++;
+        if (c[i] && cond_img[tags[n].bank][i][20]) score_neg_thr_true++;
+        if (c[i] && scores[n] < 0) score_neg_true++;
       end
     end
     for (int a = 0; a < 64; a++) begin
@@ -378,15 +402,38 @@ module tb_gdl;
     return w;
   endfunction
 
-  // bits 52 and 53 stay random in the other types, which must ignore them
+  // score thresholds, most of them near the scores the crossings favour
+  function automatic logic [15:0] rand_score_thr();
+    int r;
+    r = $urandom_range(0, 9);
+    case (r)
+      0: return 16'(100);
+      1: return 16'(-100);
+      2: return 16'(0);
+      3: return 16'(-1);
+      4: return 16'(-32768);
+      5: return 16'(32767);
+      6: return 16'($urandom);
+      default: return 16'($urandom_range(0, 600) - 300);
+    endcase
+  endfunction
+
+  // bits 52 and 53 stay random in the other types, which must ignore them, as must the
+  // score type every field but its threshold
   function automatic logic [191:0] rand_cond();
     logic [191:0] w;
     int r, list;
-    r = $urandom_range(0, 23);
+    r = $urandom_range(0, 26);
+    if (r >= 24) begin
+      w = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
+      w[2:0] = 3'd5;
+      w[20:5] = rand_score_thr();
+      return w;
+    end
     if (r >= 19) return rand_pair();
     w = {$urandom, $urandom, $urandom, $urandom, $urandom, $urandom};
     w[2:0] = r < 12 ? 3'd1 :
-        r < 15 ? 3'd2 : r < 17 ? 3'd3 : r < 18 ? 3'd0 : 3'($urandom_range(5, 7));
+        r < 15 ? 3'd2 : r < 17 ? 3'd3 : r < 18 ? 3'd0 : 3'($urandom_range(6, 7));
     if (w[2:0] == 3'd1) begin
       list = count_list();
       w[4:3] = 2'(list);
@@ -400,6 +447,14 @@ module tb_gdl;
       end
       w[46:43] = 4'($urandom_range(0, 5));
     end
+    return w;
+  endfunction
+
+  function automatic logic [191:0] score_word(int thr);
+    logic [191:0] w;
+    w = '0;
+    w[2:0] = 3'd5;
+    w[20:5] = 16'(thr);
     return w;
   endfunction
 
@@ -493,12 +548,23 @@ module tb_gdl;
         w = pair_word(0, 0, 0, 0, 0, 0, 0, 0, 0, 0, 0);
         w[42:35] = 8'h0F;
       end
+      // score at least 100, -100, -32768, 32767 and 0, the last with every other field set
+      37: w = score_word(100);
+      38: w = score_word(-100);
+      39: w = score_word(-32768);
+      40: w = score_word(32767);
+      41: begin
+        w = ~192'(0);
+        w[2:0] = 3'd5;
+        w[20:5] = 16'd0;
+      end
       default: w = '0;
     endcase
     return w;
   endfunction
 
   function automatic string dir_case(int d);
+    if (d >= DirScore) return "score_directed";
     if (d >= DirIsoPair) return "trk_iso_pair";
     if (d >= DirIsoCount) return "trk_iso_count";
     if (d < NumDirPair) return "pair_directed";
@@ -768,6 +834,29 @@ module tb_gdl;
         exp_d = {29, 30};
         exp_v = {s == 49, 0};
       end
+      // scores around the thresholds of 100, -100 and 0, and the ends of the score range
+      56, 57, 58, 59, 60, 61, 62, 63, 64, 65: begin
+        case (s)
+          56: scores[n] = 99;
+          57: scores[n] = 100;
+          58: scores[n] = 101;
+          59: scores[n] = -101;
+          60: scores[n] = -100;
+          61: scores[n] = -99;
+          62: scores[n] = -32768;
+          63: scores[n] = 32752;
+          64: scores[n] = -1;
+          default: scores[n] = 0;
+        endcase
+        exp_d = {37, 38, 39, 40, 41};
+        case (s)
+          56: exp_v = {0, 1, 1, 0, 1};
+          57, 58, 63: exp_v = {1, 1, 1, 0, 1};
+          59, 62: exp_v = {0, 0, 1, 0, 0};
+          60, 61, 64: exp_v = {0, 1, 1, 0, 0};
+          default: exp_v = {0, 1, 1, 0, 1};
+        endcase
+      end
       default: begin
         put_eg(n, 0, 5, 5, 50);
         put_eg(n, 1, 6, 5, 50);
@@ -870,6 +959,7 @@ module tb_gdl;
     mu.valid <= 1'b0;
     tau.valid <= 1'b0;
     sums.valid <= 1'b0;
+    score.valid <= 1'b0;
     // prescale clear between the prescale steps of two crossings
     ps_clear <= (e == T0 + 10 * ClearXing + 90);
     // copies once the old bank has drained, at two phases of the table reads
@@ -904,6 +994,12 @@ module tb_gdl;
       sums.valid <= 1'b1;
       sums.tag <= tags[n];
     end
+    n = xing_at(e, TScore);
+    if (n >= 0) begin
+      score.valid <= 1'b1;
+      score.tag   <= tags[n];
+      score.score <= scores[n];
+    end
     n = xing_at(e, TEgCat);
     if (n >= 0) begin
       eg.valid <= 1'b1;
@@ -928,6 +1024,9 @@ module tb_gdl;
       if (n >= 0 && tvec.tau != taus[n]) fail("vector_tau", $sformatf("crossing %0d", n));
       if (n >= 0 && tvec.vtx != vtxs[n])
         fail("vector_vtx", $sformatf("crossing %0d exp %h got %h", n, vtxs[n], tvec.vtx));
+      if (n >= 0 && tvec.score !== scores[n])
+        fail("vector_score", $sformatf(
+             "crossing %0d exp %0d got %0d", n, scores[n], tvec.score));
     end
     if (rst_n && algo.valid && xing_at(cyc, TAlgo) < NumXings) begin
       n = xing_at(cyc, TAlgo);
@@ -970,8 +1069,9 @@ module tb_gdl;
           foreach (exp_d[k]) begin
             directed_checked++;
             if (cond_ref(n, Dir0 + exp_d[k]) != exp_v[k])
-              fail(exp_d[k] < NumDirPair ? "pair_reference" : exp_d[k] >= DirIsoCount ?
-                   "trk_iso_reference" : "tau_reference", $sformatf(
+              fail(exp_d[k] < NumDirPair ? "pair_reference" : exp_d[k] >= DirScore ?
+                   "score_reference" : exp_d[k] >= DirIsoCount ? "trk_iso_reference" :
+                   "tau_reference", $sformatf(
                    "scenario %0d condition %0d exp %0d", scen[n], Dir0 + exp_d[k], exp_v[k]));
             if (tags[n].trig_en && algo.pre[DirAlgo0+exp_d[k]] != exp_v[k])
               fail(dir_case(exp_d[k]), $sformatf(
@@ -986,6 +1086,7 @@ module tb_gdl;
     logic [31:0] rd;
     int clear_wait;
     req = '0;
+    score = '0;
     ps_clear = 1'b0;
     cfg = '0;
     for (int a = 0; a < 64; a++) acc[a] = 0;
@@ -1038,6 +1139,11 @@ module tb_gdl;
         end
       end
       sumv[n] = sums_t'({$urandom, $urandom, $urandom, $urandom, $urandom, $urandom, $urandom});
+      case ($urandom_range(0, 3))
+        0: scores[n] = ScoreW'($urandom_range(0, 65520) - 32768);
+        1: scores[n] = ScoreW'(100 * ($urandom_range(0, 2) - 1) + $urandom_range(0, 2) - 1);
+        default: scores[n] = ScoreW'($urandom_range(0, 600) - 300);
+      endcase
       vtxs[n].found = 1'($urandom_range(0, 3) != 0);
       vtxs[n].bin = vtxs[n].found ? ZBinW'($urandom) : '0;
       scen[n] = (n % 3 == 2) ? (n / 3) % NumScenarios : -1;
@@ -1173,6 +1279,10 @@ module tb_gdl;
     if (iso_true < 200 || iso_false < 200)
       fail("stimulus", $sformatf(
            "weak track isolation stimulus: %0d true, %0d false", iso_true, iso_false));
+    if (score_true < 500 || score_false < 500 || score_neg_thr_true < 200 || score_neg_true < 200)
+      fail("stimulus", $sformatf(
+           "weak score stimulus: %0d true, %0d false, %0d true at a negative threshold, %0d true with a negative score",
+           score_true, score_false, score_neg_thr_true, score_neg_true));
     for (int s = 0; s < NumScenarios; s++)
     if (scen_seen[s] < 2)
       fail("stimulus", $sformatf("scenario %0d ran %0d times", s, scen_seen[s]));
@@ -1204,6 +1314,9 @@ module tb_gdl;
           "trk_iso_count",
           "trk_iso_pair",
           "trk_iso_reference",
+          "vector_score",
+          "score_directed",
+          "score_reference",
           "stimulus"
       };
       foreach (names[k]) if (!case_fail.exists(names[k])) $display("TEST %s PASS", names[k]);
@@ -1215,6 +1328,8 @@ module tb_gdl;
     $display("gdl: tau count conditions %0d true and %0d false", tau_true, tau_false);
     $display("gdl: e/gamma count conditions with track isolation required %0d true and %0d false",
              iso_true, iso_false);
+    $display("gdl: score conditions %0d true and %0d false, %0d true at a negative threshold",
+             score_true, score_false, score_neg_thr_true);
     if (fails != 0) $fatal(1, "gdl: %0d failures", fails);
     $finish;
   end
