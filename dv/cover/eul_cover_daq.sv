@@ -39,7 +39,7 @@ bind eul_daq eul_cover_daq u_cover (
     .tvalid_i    (m_axis_tvalid_o),
     .tready_i    (m_axis_tready_i),
     .tlast_i     (m_axis_tlast_o),
-    .score_sign_i(m_axis_tdata_o[ScoreW-1]),
+    .score_sign_i(m_axis_tdata_o[eul_pkg::ScoreW-1]),
     .head_write_i(wr_head),
     .vtx_found_i (hdr_q.vtx.found)
 );

@@ -38,14 +38,14 @@ module eul_cover_gdl
 endmodule
 
 bind eul_gdl_eng eul_cover_gdl u_cover (
-    .clk_i  (clk_i),
-    .rst_ni (rst_ni),
-    .valid_i(pass_valid_q),
-    .kind_i (kind_q),
-    .cond_i (cond_d),
-    .tau_i  (obj_a_q[0] == ObjTau),
-    .iso_a_i(obj_a_q[0] == ObjEg && cuts_a_q.sel[3]),
-    .iso_b_i(obj_b_q[0] == ObjEg && cuts_b_q.sel[3]),
+    .clk_i    (clk_i),
+    .rst_ni   (rst_ni),
+    .valid_i  (pass_valid_q),
+    .kind_i   (kind_q),
+    .cond_i   (cond_d),
+    .tau_i    (obj_a_q[0] == ObjTau),
+    .iso_a_i  (obj_a_q[0] == ObjEg && cuts_a_q.sel[3]),
+    .iso_b_i  (obj_b_q[0] == ObjEg && cuts_b_q.sel[3]),
     .neg_thr_i(cuts_a_q.thr[CondThrW-1])
 );
 
