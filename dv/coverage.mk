@@ -159,6 +159,15 @@ BdtNodeWrite | BDT_NODE word written
 BdtLeafWrite | BDT_LEAF word written
 BdtNodeRead | BDT_NODE word read
 BdtLeafRead | BDT_LEAF word read
+CondScoreHolds | score condition (type 5) true
+CondScoreFails | score condition (type 5) false
+CondScoreNegThrHolds | score condition with a negative threshold true
+ScoreVectorNegative | negative score entering the trigger vector
+ScoreVectorPositive | positive score entering the trigger vector
+RecordScoreNegative | record sent with a negative score beat
+BdtErrorWhilePending | tree table access answered with PSLVERR while a swap is pending
+CopyWaitsForBdt | swap copy waiting for the tree tables after the other tables are done
+CopyBdtFirst | tree tables copied before the other tables are done
 endef
 export COVERAGE_COVERS
 
