@@ -23,6 +23,7 @@ TESTS = {
     "eul_tau": ("tau_corners/1", "tau_showers/1"),
     "eul_srt": ("srt/1", "srt/1"),
     "eul_trk": ("trk_vertex/1", "trk_iso/1"),
+    "eul_bdt": ("bdt_random/1", "bdt_random/1"),
     "eul_gdl": ("gdl/1", "gdl/1"),
     "eul_tcs": ("menus/1", "menus/1"),
     "eul_daq": ("daq/1", "daq/1"),
