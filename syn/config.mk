@@ -76,9 +76,7 @@ export ADDER_MAP_FILE :=
 # full unit.
 #   eul_csr       5,864 ports (5,816 pin slots at 20 percent)
 #   eul_gdl_eng   4,284 ports, one condition engine
-#   eul_gdl_tbl   8,853 ports, the condition table (Width 2944); with the
-#                 65th tile of Width 2976, global routing at 15 percent
-#                 ended with 405 overflows after its 30 extra iterations
+#   eul_gdl_tbl   8,853 ports, the condition table (Width 2944)
 #   eul_lnk       7,201 ports, a die perimeter of 691 um
 #   eul_cal       5,786 ports, a die perimeter of 555 um
 #   eul_sum       5,316 ports, about 520 um
@@ -86,7 +84,7 @@ export ADDER_MAP_FILE :=
 #   eul_gdl_pair  4,039 ports, about 390 um
 UTILIZATION_eul_csr = 18
 UTILIZATION_eul_gdl_eng = 10
-UTILIZATION_eul_gdl_tbl = 12
+UTILIZATION_eul_gdl_tbl = 15
 UTILIZATION_eul_lnk = 15
 UTILIZATION_eul_cal = 30
 UTILIZATION_eul_sum = 20
