@@ -5,7 +5,8 @@ The architecture was reviewed against the requirements before design work
 started, again before the units were built, a third time when pair
 conditions and rate counters were added (rows P1 to P4), and a fourth time
 for the later features, before the taus were built (rows L1 and L3 concern
-the taus, row L4 the track vertex). Each row gives a failing case
+the taus, row L4 the track vertex), and the boosted-tree score was reviewed
+again before it was built (row L6). Each row gives a failing case
 that was worked through the plan, its severity, the change made or the reason
 for none, and the test or run that covers it. Test names are those of the
 regression list in ``dv/tests/cases/regression.txt`` and run under
@@ -216,3 +217,17 @@ it fails, in the known-issues list.
      - ``trk_vertex`` (back-to-back crossings with vertices far apart in z,
        and a crossing without a vertex between two with one, association
        checked against the model on every crossing), ``trk_vertex_iso``
+   * - L6
+     - The score's features are taken when the jet list of crossing ``n``
+       arrives, in cycle 60. Its sorted muons arrive in cycle 46, and the
+       muons of crossing ``n+1`` replace them in cycle 56, so a single held
+       muon list gives crossing ``n`` the muons of ``n+1``. A model that is
+       stepped crossing by crossing does not share the fault only if the
+       test changes the muons from one crossing to the next.
+     - high
+     - ``eul_bdt`` holds the muon list twice and the e/gamma and tau lists
+       once, and an assertion checks that every held list carries the tag
+       of the jets at the capture (``MuHeld``, ``EgHeld``, ``TauHeld``).
+     - ``bdt_random`` (random muons, jets, e/gamma and taus in back-to-back
+       crossings with random trees, the score checked against the model on
+       every crossing), ``bdt_features``
