@@ -221,9 +221,9 @@ it fails, in the known-issues list.
      - The score's features are taken when the jet list of crossing ``n``
        arrives, in cycle 60. Its sorted muons arrive in cycle 46, and the
        muons of crossing ``n+1`` replace them in cycle 56, so a single held
-       muon list gives crossing ``n`` the muons of ``n+1``. A model that is
-       stepped crossing by crossing does not share the fault only if the
-       test changes the muons from one crossing to the next.
+       muon list gives crossing ``n`` the muons of ``n+1``. The model takes
+       each crossing's own lists, so a test finds this only when the muons
+       change from one crossing to the next.
      - high
      - ``eul_bdt`` holds the muon list twice and the e/gamma and tau lists
        once, and an assertion checks that every held list carries the tag
