@@ -136,6 +136,24 @@ void bdt_write_tree(Env& env, int tree, const BdtTree& t) {
   for (int k = 0; k < kBdtLeaves; ++k) env.write_ok(bdt_leaf_addr(tree, k), bdt_leaf_word(t.leaf[k]));
 }
 
+eul::calc::CondWord bdt_cond(int threshold, const eul::calc::CondWord& other) {
+  if (threshold < -32768 || threshold > 32767) throw std::invalid_argument("score threshold outside 16 bits");
+  eul::calc::CondWord w = other;
+  w[0] = (w[0] & ~0x001FFFFFu) | 5u | ((static_cast<uint32_t>(threshold) & 0xFFFFu) << 5);
+  return w;
+}
+
+void bdt_write_diff(Env& env, const BdtTables& now, const BdtTables& want) {
+  for (int t = 0; t < kBdtTrees; ++t) {
+    for (int n = 0; n < kBdtNodes; ++n)
+      if (bdt_node_word(now.tree[t].node[n]) != bdt_node_word(want.tree[t].node[n]))
+        env.write_ok(bdt_node_addr(t, n), bdt_node_word(want.tree[t].node[n]));
+    for (int k = 0; k < kBdtLeaves; ++k)
+      if (bdt_leaf_word(now.tree[t].leaf[k]) != bdt_leaf_word(want.tree[t].leaf[k]))
+        env.write_ok(bdt_leaf_addr(t, k), bdt_leaf_word(want.tree[t].leaf[k]));
+  }
+}
+
 void bdt_write(Env& env, const BdtTables& tables) {
   for (int t = 0; t < kBdtTrees; ++t) bdt_write_tree(env, t, tables.tree[t]);
 }

@@ -68,8 +68,14 @@ int bdt_depth_leaf(int depth, unsigned decisions);
 // node on a feature from 48 to 63 with a threshold above 0, which takes d = 0
 BdtNode bdt_zero_side(int feature = 63);
 
+// score condition: type 5 and the signed threshold in bits [20:5]; other carries bits for the fields
+// that the condition ignores, and is placed outside bits [2:0] and [20:5]
+eul::calc::CondWord bdt_cond(int threshold, const eul::calc::CondWord& other = {});
+
 // every node and leaf word of the shadow bank through APB
 void bdt_write(Env& env, const BdtTables& tables);
 void bdt_write_tree(Env& env, int tree, const BdtTree& t);
+// only the words in which want differs from what the shadow bank holds now
+void bdt_write_diff(Env& env, const BdtTables& now, const BdtTables& want);
 
 }  // namespace tb

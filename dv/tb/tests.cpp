@@ -10,6 +10,7 @@
 #include "env.h"
 #include "eul_regs.h"
 #include "stim.h"
+#include "tests_bdt.h"
 #include "tests_cover.h"
 #include "tests_tau.h"
 
@@ -1177,6 +1178,12 @@ const std::vector<TestCase>& tests() {
       {"trk_assoc", test_trk_assoc},
       {"trk_iso", test_trk_iso},
       {"trk_swap", test_trk_swap},
+      {"bdt_features", test_bdt_features},
+      {"bdt_zero_features", test_bdt_zero_features},
+      {"bdt_depth", test_bdt_depth},
+      {"bdt_extremes", test_bdt_extremes},
+      {"bdt_score_cond", test_bdt_score_cond},
+      {"bdt_menu", test_bdt_menu},
   };
   return list;
 }
