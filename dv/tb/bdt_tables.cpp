@@ -6,18 +6,19 @@
 
 namespace tb {
 
-uint32_t bdt_node_addr(int tree, int node) { return kBdtNodeBase + 4u * static_cast<uint32_t>(16 * tree + node); }
+uint32_t bdt_node_addr(int tree, int node) { return EUL_TBL_BDT_NODE_WORD(EUL_BDT_NODE_INDEX(tree, node)); }
 
-uint32_t bdt_leaf_addr(int tree, int leaf) { return kBdtLeafBase + 4u * static_cast<uint32_t>(16 * tree + leaf); }
+uint32_t bdt_leaf_addr(int tree, int leaf) { return EUL_TBL_BDT_LEAF_WORD(EUL_BDT_LEAF_INDEX(tree, leaf)); }
 
 uint32_t bdt_node_word(const BdtNode& node) {
-  return static_cast<uint32_t>(node.threshold) | (static_cast<uint32_t>(node.feature & 0x3Fu) << 16);
+  return ((static_cast<uint32_t>(node.threshold) << EUL_BDT_NODE_THR_SHIFT) & EUL_BDT_NODE_THR_MASK) |
+         ((static_cast<uint32_t>(node.feature) << EUL_BDT_NODE_FEATURE_SHIFT) & EUL_BDT_NODE_FEATURE_MASK);
 }
 
-uint32_t bdt_leaf_word(int16_t value) { return static_cast<uint32_t>(value) & 0xFFFu; }
+uint32_t bdt_leaf_word(int16_t value) { return static_cast<uint32_t>(value) & EUL_BDT_LEAF_VALUE_MASK; }
 
 int16_t bdt_leaf_value(uint32_t word) {
-  int v = static_cast<int>(word & 0xFFFu);
+  int v = static_cast<int>(word & EUL_BDT_LEAF_VALUE_MASK);
   return static_cast<int16_t>(v >= 2048 ? v - 4096 : v);
 }
 
@@ -99,7 +100,7 @@ BdtFeatures bdt_features(const uint64_t* beats, int count) {
 
 int16_t bdt_record_score(const uint64_t* beats, int count) {
   if (count < 29) throw std::runtime_error("record shorter than 29 beats");
-  return static_cast<int16_t>(beats[28] & 0xFFFFu);
+  return static_cast<int16_t>(beats[EUL_RECORD_SCORE_BEAT] & EUL_RECORD_SCORE_MASK);
 }
 
 BdtNode bdt_zero_side(int feature) {
@@ -139,7 +140,8 @@ void bdt_write_tree(Env& env, int tree, const BdtTree& t) {
 eul::calc::CondWord bdt_cond(int threshold, const eul::calc::CondWord& other) {
   if (threshold < -32768 || threshold > 32767) throw std::invalid_argument("score threshold outside 16 bits");
   eul::calc::CondWord w = other;
-  w[0] = (w[0] & ~0x001FFFFFu) | 5u | ((static_cast<uint32_t>(threshold) & 0xFFFFu) << 5);
+  w[0] = (w[0] & ~(EUL_GDL_COND_TYPE_MASK | EUL_GDL_COND_SCORE_THR_MASK)) | EUL_GDL_COND_SCORE |
+         ((static_cast<uint32_t>(threshold) << EUL_GDL_COND_SCORE_THR_SHIFT) & EUL_GDL_COND_SCORE_THR_MASK);
   return w;
 }
 

@@ -5,18 +5,19 @@
 #include <vector>
 
 #include "eul_model.h"
+#include "eul_regs.h"
 
 namespace tb {
 
 class Env;
 
-constexpr int kBdtTrees = 16;
-constexpr int kBdtNodes = 15;
-constexpr int kBdtLeaves = 16;
+constexpr int kBdtTrees = EUL_BDT_NUM_TREES;
+constexpr int kBdtNodes = EUL_BDT_NODES;
+constexpr int kBdtLeaves = EUL_BDT_LEAVES;
 constexpr int kBdtFeatures = 64;
-constexpr int kBdtListFeatures = 48;
-constexpr uint32_t kBdtNodeBase = 0x7400u;
-constexpr uint32_t kBdtLeafBase = 0x7800u;
+constexpr int kBdtListFeatures = EUL_BDT_NUM_FEATURES;
+constexpr uint32_t kBdtNodeBase = EUL_TBL_BDT_NODE;
+constexpr uint32_t kBdtLeafBase = EUL_TBL_BDT_LEAF;
 constexpr int kBdtLeafMin = -2048;
 constexpr int kBdtLeafMax = 2047;
 

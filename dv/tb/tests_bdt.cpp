@@ -344,6 +344,7 @@ class Bench {
   // l1a_algo_o of a crossing with trigger-enable high, called in decision order
   std::function<uint64_t(const Score&, uint64_t n)> algo;
   std::function<void(const Score&, const RecordBeats&, uint64_t n)> recorded;
+  std::function<void(const Score&, uint64_t n)> scored;
 
   const BdtTables& tables(int bank) const { return *tables_[bank]; }
 
@@ -436,6 +437,7 @@ class Bench {
     s.score = bdt_score(*s.tables, s.ref.x);
     scores_[n] = s;
     tables_at_.erase(tables_at_.begin(), t);
+    if (scored) scored(scores_[n], n);
   }
 
   void record(const RecordBeats& r, uint64_t n) {
@@ -549,9 +551,12 @@ void test_bdt_features(Env& env) {
   bench.algo = [&](const Score& s, uint64_t) { return score_bits(s.score, thresholds); };
 
   std::array<std::array<int, 3>, kBdtListFeatures> seen{};
-  bench.recorded = [&](const Score& s, const RecordBeats&, uint64_t n) {
+  bench.scored = [&](const Score& s, uint64_t n) {
     auto p = placed_at.find(n);
-    if (p != placed_at.end()) check_placed(env, s, p->second);
+    if (p != placed_at.end() && s.trig_en) check_placed(env, s, p->second);
+    placed_at.erase(placed_at.begin(), p);
+  };
+  bench.recorded = [&](const Score& s, const RecordBeats&, uint64_t) {
     for (int t = 0; t < kBdtTrees; ++t) {
       const BdtNode& node = s.tables->tree[t].node[0];
       int f = node.feature;
@@ -1035,7 +1040,7 @@ void test_bdt_menu(Env& env) {
   tables.tree[1] = one_node(g, bdt_feature(2, 0, 0), static_cast<uint16_t>(pt_split), 0, 7);
 
   const int low = sorted[3], mid = sorted[7], high = sorted[11];
-  const unsigned muon_pt = g.uniform(100, 300), et_thr = g.uniform(200, 600);
+  const unsigned muon_pt = g.uniform(250, 400), et_thr = g.uniform(150, 450);
   struct Algo {
     std::array<int, 4> cond;
     int veto;
