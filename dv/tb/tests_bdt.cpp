@@ -429,7 +429,7 @@ class Bench {
     s.bank = hx->bank;
     s.tables = t->second;
     s.ref = reference(*ev, *hx);
-    BdtFeatures model = bdt_features(x.lists);
+    BdtFeatures model = tb::bdt_features(x.lists);
     for (int f = 0; f < kBdtListFeatures; ++f)
       env_.expect(model[f] == s.ref.x[f], s.index, feature_name(f) + " (harness reference against model)",
                   s.ref.x[f], model[f]);
@@ -733,9 +733,13 @@ void test_bdt_depth(Env& env) {
   Bench bench(env);
   bench.place = [&](Event& ev, uint64_t, bool predicted) {
     std::map<int, int> value;   // muon position feature to its value
-    std::array<int, kBdtTrees> trees;
+    // trees with the most leaves still to reach pick their paths first
+    std::array<int, kBdtTrees> trees, missing{};
     std::iota(trees.begin(), trees.end(), 0);
     std::shuffle(trees.begin(), trees.end(), g.rng());
+    for (int t = 0; t < kBdtTrees; ++t)
+      for (int k : reachable[t]) missing[t] += reached[t][k] == 0;
+    std::stable_sort(trees.begin(), trees.end(), [&](int a, int b) { return missing[a] > missing[b]; });
     for (int t : trees) {
       int m = depth[t];
       if (m == 0 || (!predicted && g.chance(0.5))) continue;
