@@ -5,6 +5,7 @@ dv/cover/eul_cover_tau.sv
 dv/cover/eul_cover_trk.sv
 dv/cover/eul_cover_tcs.sv
 dv/cover/eul_cover_gdl.sv
+dv/cover/eul_cover_bdt.sv
 dv/cover/eul_cover_daq.sv
 dv/cover/eul_cover_csr.sv
 dv/cover/eul_cover_top.sv
