@@ -172,6 +172,6 @@ export COVERAGE_COVERS
 
 # cover points measured but not yet required: name | reason
 define COVERAGE_COVERS_PENDING
-CopyWaitsForBdt | the tree table copy ended before the calorimeter and decision table copies in every swap of swap/1 and swap_window/1, and no run has shown the other order
+CopyWaitsForBdt | the copy request comes a fixed number of cycles after the marker crossing starts and every table copies from its next row-0 read, so the copies end in the same order in every swap, and with this schedule the tree table ends first
 endef
 export COVERAGE_COVERS_PENDING
