@@ -350,11 +350,11 @@ crossing's bank.
        with the threshold
    * - leaf
      - 63 + ``r``
-     - the leaf index from the four compares on the path, and the 16-way
-       leaf select
+     - the leaf index from the four compares on the path, the 16-way leaf
+       select, and the sum of the two lanes' leaves
    * - sum
      - 64 + ``r``
-     - both lanes' leaves added to the score
+     - the pair's sum added to the score, started again by row 0
 
 The score of the last pair of trees is complete in cycle 71, and
 ``eul_gdl`` takes it into the trigger vector with the categorized e/gamma
@@ -428,11 +428,12 @@ table rows 0 to 7. It has three stages.
        object slot and the pair class copied per pair slot
    * - cuts
      - the cuts of list A on its 12 entries (8 for the taus) and of list B
-       on its leading four, and for each of the 16 pair slots the
-       kinematics select and the window compares
+       on its leading four, for each of the 16 pair slots the
+       kinematics select and the window compares, and the signed compare of
+       the score with the threshold
    * - result
-     - count, sum bit or pair result, written into the engine's condition
-       bits
+     - count, sum bit, pair result or score bit, written into the engine's
+       condition bits
 
 The pair slots hold the six pairs of one list or the 16 pairs of two lists.
 A same-list pair passes when either of its two objects passes list A and the
