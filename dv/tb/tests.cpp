@@ -10,6 +10,7 @@
 #include "env.h"
 #include "eul_regs.h"
 #include "stim.h"
+#include "tests_bdt_cfg.h"
 #include "tests_cover.h"
 #include "tests_tau.h"
 
@@ -1177,6 +1178,10 @@ const std::vector<TestCase>& tests() {
       {"trk_assoc", test_trk_assoc},
       {"trk_iso", test_trk_iso},
       {"trk_swap", test_trk_swap},
+      {"bdt_random", test_bdt_random},
+      {"bdt_swap", test_bdt_swap},
+      {"bdt_table_bound", test_bdt_table_bound},
+      {"bdt_reset", test_bdt_reset},
   };
   return list;
 }
