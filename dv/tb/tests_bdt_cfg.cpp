@@ -39,7 +39,7 @@ eul::calc::CondWord score_cond(int16_t thr, Gen* noise) {
   return w;
 }
 
-int32_t model_score(const eul::CrossingResult& x) { return x.score; }
+int32_t model_score(const eul::CrossingResult& x) { return x.lists.score; }
 
 // score conditions of one bank and the algorithms that read them
 struct ScoreCond {
@@ -255,7 +255,7 @@ class ScoreBook {
     sweep();
     uint64_t n = env_.grid_index(x.tag.start);
     ImagePtr image = bank_[x.tag.bank];
-    BdtFeatures f = bdt_features(x.lists);
+    BdtFeatures f = tb::bdt_features(x.lists);
     int32_t score = bdt_score(*image->tables, f);
     ++crossings_checked;
     env_.expect(model_score(x) == score, x.tag.index, "score (own calculation against the model)", score_bits(score),
@@ -349,8 +349,7 @@ uint16_t draw_threshold(Gen& g, const std::vector<BdtFeatures>& seen, int featur
   return static_cast<uint16_t>(g.uniform(1, nominal_range(feature)));
 }
 
-BdtTables draw_tables(Gen& g, const std::vector<BdtFeatures>& seen, bool extreme_leaves) {
-  static const int16_t extremes[] = {-2048, -2047, 2046, 2047};
+BdtTables draw_tables(Gen& g, const std::vector<BdtFeatures>& seen) {
   BdtTables t;
   for (auto& tree : t.tree) {
     for (auto& node : tree.node) {
@@ -362,7 +361,21 @@ BdtTables draw_tables(Gen& g, const std::vector<BdtFeatures>& seen, bool extreme
         node.threshold = draw_threshold(g, seen, node.feature);
       }
     }
-    for (auto& leaf : tree.leaf) leaf = extreme_leaves ? extremes[g.uniform(0, 3)] : leaf_value(g);
+    for (auto& leaf : tree.leaf) leaf = leaf_value(g);
+  }
+  return t;
+}
+
+// every root on one leading ET or pT at one threshold and every leaf at an end of its range, so
+// the score is exactly -32768 or 32752
+BdtTables extreme_tables(Gen& g, const std::vector<BdtFeatures>& seen) {
+  BdtTables t = draw_tables(g, seen);
+  int feature = bdt_feature(static_cast<int>(g.uniform(0, 3)), 0, 0);
+  BdtNode root{static_cast<uint8_t>(feature), draw_threshold(g, seen, feature)};
+  if (root.threshold == 0) root.threshold = 1;
+  for (auto& tree : t.tree) {
+    tree.node[0] = root;
+    for (int k = 0; k < kBdtLeaves; ++k) tree.leaf[k] = static_cast<int16_t>(k < 8 ? kBdtLeafMin : kBdtLeafMax);
   }
   return t;
 }
@@ -398,7 +411,7 @@ void test_bdt_random(Env& env) {
   for (int round = 0; round < rounds; ++round) {
     // thresholds at quantiles of the new tables' scores over recent crossings
     Image image;
-    BdtTables tables = draw_tables(g, book.recent(), round == 2);
+    BdtTables tables = round == 2 ? extreme_tables(g, book.recent()) : draw_tables(g, book.recent());
     image.tables = std::make_shared<const BdtTables>(tables);
     std::vector<int32_t> scores;
     std::map<int32_t, int> often;
@@ -429,7 +442,7 @@ void test_bdt_random(Env& env) {
       uint64_t s = env.now() + g.uniform(0, 100);
       env.stalls.push_back({s, s + g.uniform(300, 700)});
     }
-    env.run_crossings(120);
+    env.run_crossings(250);
   }
   env.finish();
   book.sweep();
@@ -453,8 +466,8 @@ void test_bdt_random(Env& env) {
   env.expect(book.equal_hits >= 5, 0, "crossings with the score equal to a threshold", 5, book.equal_hits);
   env.expect(book.records_checked >= 200, 0, "records with an own score", 200, book.records_checked);
   env.expect(book.record_scores.size() >= 50, 0, "distinct scores in records", 50, book.record_scores.size());
-  env.expect(book.score_min < -16384 && book.score_max > 16384, 0, "scores beyond half the range on both sides", 1,
-             0);
+  env.expect(book.score_min == -32768, 0, "smallest score", score_bits(-32768), score_bits(book.score_min));
+  env.expect(book.score_max == 32752, 0, "largest score", score_bits(32752), score_bits(book.score_max));
   env.expect(env.vetoes_held >= 10, 0, "accepts vetoed with six records held", 10, env.vetoes_held);
 }
 
@@ -463,7 +476,7 @@ namespace {
 // random trees 0 to 14 with small leaves and a constant tree 15 of the given value, whose other
 // leaves hold its negation, so that the sign of the score names the tables
 BdtTables offset_tables(Gen& g, const std::vector<BdtFeatures>& seen, int16_t offset) {
-  BdtTables t = draw_tables(g, seen, false);
+  BdtTables t = draw_tables(g, seen);
   for (int tree = 0; tree < kBdtTrees - 1; ++tree)
     for (auto& leaf : t.tree[tree].leaf) leaf = static_cast<int16_t>(static_cast<int>(g.uniform(0, 180)) - 90);
   t.tree[kBdtTrees - 1] = bdt_constant(offset, static_cast<int16_t>(-offset));
@@ -683,7 +696,10 @@ void test_bdt_table_bound(Env& env) {
 
   // the tables written under traffic are scored from the swap on
   book.settle(book.swap(static_cast<int>(g.uniform(0, 9))));
-  env.run_crossings(80);
+  uint64_t before = book.records_nonzero;
+  env.ready = Ready::always;
+  env.run_crossings(150);
+  uint64_t scored = book.records_nonzero - before;
   env.finish();
   book.sweep();
   std::printf("%d table accesses, worst %" PRIu64 " cycles from the setup phase; %" PRIu64 " records\n", accesses,
@@ -691,7 +707,7 @@ void test_bdt_table_bound(Env& env) {
   for (int p = 0; p < 10; ++p)
     env.expect(at_phase[p] >= 50, 0, "table accesses set up at phase " + std::to_string(p), 50, at_phase[p]);
   env.expect(book.records_checked >= 50, 0, "records with an own score", 50, book.records_checked);
-  env.expect(book.records_nonzero >= 25, 0, "records with a score other than 0", 25, book.records_nonzero);
+  env.expect(scored >= 25, 0, "records with a score other than 0 after the swap", 25, scored);
 }
 
 // a reset in mid-traffic clears both banks' tables; a table write in the first cycle after it waits
