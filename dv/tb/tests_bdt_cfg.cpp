@@ -87,8 +87,6 @@ using ImagePtr = std::shared_ptr<const Image>;
 struct Expected {
   uint64_t index = 0;
   int bank = 0;
-  bool trig_en = false;
-  int32_t score = 0;
   uint64_t pre = 0;   // score algorithms, after the trigger-enable gate
   ImagePtr image;
 };
@@ -105,7 +103,6 @@ class ScoreBook {
     env.on_record = [this](const RecordBeats& r, uint64_t n) { record(r, n); };
   }
 
-  ImagePtr active_image() const { return bank_[1 - env_.shadow_bank()]; }
   ImagePtr shadow_image() const { return bank_[env_.shadow_bank()]; }
   const Expected* expected(uint64_t n) const {
     auto it = expected_.find(n);
@@ -146,33 +143,20 @@ class ScoreBook {
 
   void write_node(int tree, int node, const BdtNode& value) {
     env_.write_ok(bdt_node_addr(tree, node), bdt_node_word(value));
-    Image image = *shadow_image();
-    BdtTables tables = *image.tables;
-    tables.tree[tree].node[node] = value;
-    image.tables = std::make_shared<const BdtTables>(tables);
-    publish(std::move(image));
+    note_node(tree, node, value);
   }
 
-  void write_leaf(int tree, int leaf, int16_t value) {
-    env_.write_ok(bdt_leaf_addr(tree, leaf), bdt_leaf_word(value));
-    note_leaf(tree, leaf, value);
-  }
-
-  // a leaf written by the test itself, already through APB
-  void note_leaf(int tree, int leaf, int16_t value) {
-    Image image = *shadow_image();
-    BdtTables tables = *image.tables;
-    tables.tree[tree].leaf[leaf] = value;
-    image.tables = std::make_shared<const BdtTables>(tables);
-    publish(std::move(image));
-  }
-
+  // words the test wrote itself through APB
   void note_node(int tree, int node, const BdtNode& value) {
-    Image image = *shadow_image();
-    BdtTables tables = *image.tables;
+    BdtTables tables = *shadow_image()->tables;
     tables.tree[tree].node[node] = value;
-    image.tables = std::make_shared<const BdtTables>(tables);
-    publish(std::move(image));
+    note_tables(tables);
+  }
+
+  void note_leaf(int tree, int leaf, int16_t value) {
+    BdtTables tables = *shadow_image()->tables;
+    tables.tree[tree].leaf[leaf] = value;
+    note_tables(tables);
   }
 
   // a swap at a marker of the given phase; returns the marker crossing by grid index
@@ -245,6 +229,12 @@ class ScoreBook {
   int32_t score_min = 0, score_max = 0;
 
  private:
+  void note_tables(const BdtTables& tables) {
+    Image image = *shadow_image();
+    image.tables = std::make_shared<const BdtTables>(tables);
+    publish(std::move(image));
+  }
+
   void publish(Image image) {
     image.version = ++version_;
     versions_[image.version] = image.tables;
@@ -296,8 +286,6 @@ class ScoreBook {
     Expected e;
     e.index = x.tag.index;
     e.bank = x.tag.bank;
-    e.trig_en = x.tag.trig_en;
-    e.score = score;
     e.pre = pre;
     e.image = image;
     expected_[n] = e;
@@ -465,6 +453,7 @@ void test_bdt_random(Env& env) {
   env.expect(book.cond_counts[7].first == 0, 0, "score condition at -32768 false", 0, book.cond_counts[7].first);
   env.expect(book.equal_hits >= 5, 0, "crossings with the score equal to a threshold", 5, book.equal_hits);
   env.expect(book.records_checked >= 200, 0, "records with an own score", 200, book.records_checked);
+  env.expect(book.decisions_checked >= 1200, 0, "decisions with an own score", 1200, book.decisions_checked);
   env.expect(book.record_scores.size() >= 50, 0, "distinct scores in records", 50, book.record_scores.size());
   env.expect(book.score_min == -32768, 0, "smallest score", score_bits(-32768), score_bits(book.score_min));
   env.expect(book.score_max == 32752, 0, "largest score", score_bits(32752), score_bits(book.score_max));
