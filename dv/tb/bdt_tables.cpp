@@ -6,18 +6,19 @@
 
 namespace tb {
 
-uint32_t bdt_node_addr(int tree, int node) { return kBdtNodeBase + 4u * static_cast<uint32_t>(16 * tree + node); }
+uint32_t bdt_node_addr(int tree, int node) { return EUL_TBL_BDT_NODE_WORD(EUL_BDT_NODE_INDEX(tree, node)); }
 
-uint32_t bdt_leaf_addr(int tree, int leaf) { return kBdtLeafBase + 4u * static_cast<uint32_t>(16 * tree + leaf); }
+uint32_t bdt_leaf_addr(int tree, int leaf) { return EUL_TBL_BDT_LEAF_WORD(EUL_BDT_LEAF_INDEX(tree, leaf)); }
 
 uint32_t bdt_node_word(const BdtNode& node) {
-  return static_cast<uint32_t>(node.threshold) | (static_cast<uint32_t>(node.feature & 0x3Fu) << 16);
+  return ((static_cast<uint32_t>(node.threshold) << EUL_BDT_NODE_THR_SHIFT) & EUL_BDT_NODE_THR_MASK) |
+         ((static_cast<uint32_t>(node.feature) << EUL_BDT_NODE_FEATURE_SHIFT) & EUL_BDT_NODE_FEATURE_MASK);
 }
 
-uint32_t bdt_leaf_word(int16_t value) { return static_cast<uint32_t>(value) & 0xFFFu; }
+uint32_t bdt_leaf_word(int16_t value) { return static_cast<uint32_t>(value) & EUL_BDT_LEAF_VALUE_MASK; }
 
 int16_t bdt_leaf_value(uint32_t word) {
-  int v = static_cast<int>(word & 0xFFFu);
+  int v = static_cast<int>(word & EUL_BDT_LEAF_VALUE_MASK);
   return static_cast<int16_t>(v >= 2048 ? v - 4096 : v);
 }
 
@@ -99,7 +100,7 @@ BdtFeatures bdt_features(const uint64_t* beats, int count) {
 
 int16_t bdt_record_score(const uint64_t* beats, int count) {
   if (count < 29) throw std::runtime_error("record shorter than 29 beats");
-  return static_cast<int16_t>(beats[28] & 0xFFFFu);
+  return static_cast<int16_t>(beats[EUL_RECORD_SCORE_BEAT] & EUL_RECORD_SCORE_MASK);
 }
 
 BdtNode bdt_zero_side(int feature) {
@@ -134,6 +135,25 @@ BdtTree bdt_depth(int depth, const std::vector<BdtNode>& upper, const std::vecto
 void bdt_write_tree(Env& env, int tree, const BdtTree& t) {
   for (int n = 0; n < kBdtNodes; ++n) env.write_ok(bdt_node_addr(tree, n), bdt_node_word(t.node[n]));
   for (int k = 0; k < kBdtLeaves; ++k) env.write_ok(bdt_leaf_addr(tree, k), bdt_leaf_word(t.leaf[k]));
+}
+
+eul::calc::CondWord bdt_cond(int threshold, const eul::calc::CondWord& other) {
+  if (threshold < -32768 || threshold > 32767) throw std::invalid_argument("score threshold outside 16 bits");
+  eul::calc::CondWord w = other;
+  w[0] = (w[0] & ~(EUL_GDL_COND_TYPE_MASK | EUL_GDL_COND_SCORE_THR_MASK)) | EUL_GDL_COND_SCORE |
+         ((static_cast<uint32_t>(threshold) << EUL_GDL_COND_SCORE_THR_SHIFT) & EUL_GDL_COND_SCORE_THR_MASK);
+  return w;
+}
+
+void bdt_write_diff(Env& env, const BdtTables& now, const BdtTables& want) {
+  for (int t = 0; t < kBdtTrees; ++t) {
+    for (int n = 0; n < kBdtNodes; ++n)
+      if (bdt_node_word(now.tree[t].node[n]) != bdt_node_word(want.tree[t].node[n]))
+        env.write_ok(bdt_node_addr(t, n), bdt_node_word(want.tree[t].node[n]));
+    for (int k = 0; k < kBdtLeaves; ++k)
+      if (bdt_leaf_word(now.tree[t].leaf[k]) != bdt_leaf_word(want.tree[t].leaf[k]))
+        env.write_ok(bdt_leaf_addr(t, k), bdt_leaf_word(want.tree[t].leaf[k]));
+  }
 }
 
 void bdt_write(Env& env, const BdtTables& tables) {

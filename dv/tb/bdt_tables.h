@@ -5,18 +5,19 @@
 #include <vector>
 
 #include "eul_model.h"
+#include "eul_regs.h"
 
 namespace tb {
 
 class Env;
 
-constexpr int kBdtTrees = 16;
-constexpr int kBdtNodes = 15;
-constexpr int kBdtLeaves = 16;
+constexpr int kBdtTrees = EUL_BDT_NUM_TREES;
+constexpr int kBdtNodes = EUL_BDT_NODES;
+constexpr int kBdtLeaves = EUL_BDT_LEAVES;
 constexpr int kBdtFeatures = 64;
-constexpr int kBdtListFeatures = 48;
-constexpr uint32_t kBdtNodeBase = 0x7400u;
-constexpr uint32_t kBdtLeafBase = 0x7800u;
+constexpr int kBdtListFeatures = EUL_BDT_NUM_FEATURES;
+constexpr uint32_t kBdtNodeBase = EUL_TBL_BDT_NODE;
+constexpr uint32_t kBdtLeafBase = EUL_TBL_BDT_LEAF;
 constexpr int kBdtLeafMin = -2048;
 constexpr int kBdtLeafMax = 2047;
 
@@ -68,8 +69,14 @@ int bdt_depth_leaf(int depth, unsigned decisions);
 // node on a feature from 48 to 63 with a threshold above 0, which takes d = 0
 BdtNode bdt_zero_side(int feature = 63);
 
+// score condition: type 5 and the signed threshold in bits [20:5]; other carries bits for the fields
+// that the condition ignores, and is placed outside bits [2:0] and [20:5]
+eul::calc::CondWord bdt_cond(int threshold, const eul::calc::CondWord& other = {});
+
 // every node and leaf word of the shadow bank through APB
 void bdt_write(Env& env, const BdtTables& tables);
 void bdt_write_tree(Env& env, int tree, const BdtTree& t);
+// only the words in which want differs from what the shadow bank holds now
+void bdt_write_diff(Env& env, const BdtTables& now, const BdtTables& want);
 
 }  // namespace tb
