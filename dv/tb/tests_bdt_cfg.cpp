@@ -649,6 +649,8 @@ void test_bdt_table_bound(Env& env) {
   uint64_t worst = 0;
   int accesses = 0;
   for (int i = 0; i < 1500; ++i) {
+    // a third back to back, the others set up at a chosen phase of the crossing
+    if (i % 3) env.run_to(env.next_grid(env.now(), static_cast<int>(g.uniform(0, 9))));
     bool is_node = g.chance(0.5), write = g.chance(0.5);
     unsigned w = g.uniform(0, 255);
     int tree = static_cast<int>(w / 16), entry = static_cast<int>(w % 16);
@@ -680,7 +682,6 @@ void test_bdt_table_bound(Env& env) {
     env.expect(wait <= kTableBound, 0, "table access cycles from the setup phase", kTableBound, wait);
     ++at_phase[(r.setup - env.grid(env.grid_index(r.setup))) % 10];
     ++accesses;
-    if (g.chance(0.5)) env.run(g.uniform(0, 12));
   }
 
   // the tables written under traffic are scored from the swap on
@@ -725,6 +726,7 @@ void test_bdt_reset(Env& env) {
   uint64_t loaded = book.records_nonzero;
   env.expect(loaded >= 10, 0, "records with a score other than 0 before the reset", 10, loaded);
 
+  env.ready = Ready::always;
   for (int round = 0; round < 2; ++round) {
     env.run(g.uniform(50, 400));
     uint64_t records_before = book.records_checked;
@@ -761,7 +763,7 @@ void test_bdt_reset(Env& env) {
     env.menu_accept_all();
     book.stage_menu(menu(nullptr));
     book.settle(book.swap(0));
-    env.run_crossings(60);
+    env.run_crossings(80);
 
     int32_t score = round == 0 ? value : 0;
     uint64_t checked = 0;
