@@ -700,7 +700,7 @@ void test_bdt_table_bound(Env& env) {
   env.expect(scored >= 25, 0, "records with a score other than 0 after the swap", 25, scored);
 }
 
-// a reset in mid-traffic clears both banks' tables; a table write in the first cycle after it waits
+// a reset in mid-traffic clears the tables; a table write in the first cycle after it waits
 // for the clear and lands
 void test_bdt_reset(Env& env) {
   Gen& g = env.gen;
