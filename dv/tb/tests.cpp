@@ -10,6 +10,7 @@
 #include "env.h"
 #include "eul_regs.h"
 #include "stim.h"
+#include "tests_bdt_cfg.h"
 #include "tests_bdt.h"
 #include "tests_cover.h"
 #include "tests_tau.h"
@@ -1184,6 +1185,10 @@ const std::vector<TestCase>& tests() {
       {"bdt_extremes", test_bdt_extremes},
       {"bdt_score_cond", test_bdt_score_cond},
       {"bdt_menu", test_bdt_menu},
+      {"bdt_random", test_bdt_random},
+      {"bdt_swap", test_bdt_swap},
+      {"bdt_table_bound", test_bdt_table_bound},
+      {"bdt_reset", test_bdt_reset},
   };
   return list;
 }
