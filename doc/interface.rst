@@ -1369,8 +1369,8 @@ setup phase, including one made in the first cycle after reset.
      - ``BDT_NODE``
      - 256
      - node ``n`` of tree ``t`` at ``w = 16t + n``: ``[15:0]`` threshold,
-       ``[21:16]`` feature index; words with ``n = 15`` are reserved, read
-       as 0 and ignore writes
+       ``[21:16]`` feature index, ``[31:22]`` read as 0; words with
+       ``n = 15`` are reserved, read as 0 and ignore writes
    * - 0x7800 + 4w
      - ``BDT_LEAF``
      - 256
