@@ -95,6 +95,8 @@ no wait state.
 | `tests_tau.cpp` | tau showers, corner cases and tau conditions against the generator's truth |
 | `tests_trk.cpp` | vertex, association and track isolation against the track reference of `ref.cpp`, with the values each placed case implies |
 | `tests_vertex.cpp` | primary and pile-up vertices, track isolation and e/gamma conditions with selection bit 3 |
+| `bdt_tables.cpp` | harness copy of 16 trees with its own evaluation and score, the tree shapes of the specification, the node, leaf and score-condition words and their APB writes |
+| `tests_bdt.cpp`, `tests_bdt_cfg.cpp` | boosted-tree score: features, tree depths, extremes and score conditions, and random tables, swaps, table access bounds and reset, each against the harness's own score as well as the model |
 | `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
@@ -198,6 +200,16 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `trk_assoc` | a pile-up track beside the associated one in the matching window and in the isolation window only, tracks at `vtx_dz` and `vtx_dz + 1`, and crossings with no vertex, under each of the four settings of `assoc_match` and `assoc_iso`, changed through swaps |
 | `trk_iso` | the best track inside and outside the isolation set, equal pT in and out of it, 80 tracks in one window summing above 65536 or above 32767, `qmin` and `iso_qmin` at their cuts, `64 * S` equal to `iso_frac * E` and one above it; count and pair conditions with selection bit 3 beside twins without it |
 | `trk_swap` | `assoc_match` and `assoc_iso` switched on and off at markers of random phase, with a cluster whose category and isolation follow them in the crossing before the marker's and in the marker's; every writable bit of `TRK_WINDOW`, `TRK_VTX` and `TRK_ISO` |
+| `bdt_features` | one-node trees on each of the 48 features, with the feature equal to the threshold, one below and one above, over four swaps |
+| `bdt_zero_features` | features 48 to 63, and every list feature with 0 to 4 objects in its list, at threshold 1 |
+| `bdt_depth` | trees of depth 0 to 4 written as the specification says, steered until every leaf index is reached |
+| `bdt_extremes` | the reset tables, every leaf at +2047 and at -2048 (scores 32752 and -32768) and mixtures; random words read back and partial strobes refused |
+| `bdt_score_cond` | score conditions at the score minus one, equal and plus one, negative thresholds, random bits in the fields the type ignores |
+| `bdt_menu` | score conditions with muon count, sum bit and true conditions, a veto, fractional prescales and a masked algorithm |
+| `bdt_random` | random tables in both banks with thresholds from real crossings, score conditions at spread thresholds, every object kind, skew 0 to 12 and random `tready` |
+| `bdt_swap` | the crossing before the marker and the marker crossing at five swaps, one node changed between two swaps, table accesses during a pending swap |
+| `bdt_table_bound` | tree table reads and writes at every phase of a crossing under full traffic, each within 32 cycles of its setup phase |
+| `bdt_reset` | resets in mid-traffic, a table write in the first cycle after reset, read-back of all 512 words and the scores after a swap |
 
 `lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
 clears the prescalers and counters while a resync holds the algorithms idle
