@@ -4,9 +4,10 @@ Eulachon-L1T is a single-chip Level-1 trigger decision processor in
 SystemVerilog for ASAP7 at 400 MHz. Every 25 ns crossing (ten cycles) it takes
 1,280 calorimeter towers, 80 tracks and 16 muons over 76 skewed lanes, finds
 isolated electrons, photons, jets, tau candidates, muons and energy sums,
-finds the primary vertex of the tracks,
-evaluates 64 programmable algorithms, and issues one accept or reject at a
-fixed latency of 96 cycles. Accepted events leave as 28-beat records on a
+finds the primary vertex of the tracks, scores each crossing with 16
+boosted decision trees, evaluates 64 programmable algorithms, and issues one
+accept or reject at a fixed latency of 96 cycles. Accepted events leave as
+29-beat records on a
 64-bit AXI4-Stream master, and an APB4 slave configures the block.
 
 ```
@@ -14,6 +15,7 @@ fixed latency of 96 cycles. Accepted events leave as 28-beat records on a
   8 trk lanes -+-> eul_lnk -> eul_cal -> eul_jet -> eul_srt(jet) ------+-> eul_gdl -> eul_tcs -> L1A
   4 muo lanes -+     |  |          |     |\-> eul_tau -> eul_srt(tau) --+      |           |
                      |  |          |     \--> eul_muo -> eul_srt(mu) ---+      |           |
+                     |  |          |     (four lists) -> eul_bdt -------+      |           |
                      |  |          +---> eul_sum <- (jet rows) ---------+      v           v
                      |  +-> tracks to eul_trk                               eul_daq <-----+-> AXI4-Stream
                      +----> muon words to eul_muo                eul_csr <-> APB4, every unit
@@ -60,18 +62,23 @@ fixed latency of 96 cycles. Accepted events leave as 28-beat records on a
   the matching and for the track isolation, and a track-isolation flag for
   each sorted e/gamma candidate from a second window with the best track's
   pT taken off.
+* A boosted-tree score of every crossing: 16 trees of depth 4 over 48
+  features (ET, eta and phi of the four leading entries of each sorted
+  list), evaluated on two tree lanes with every node compared at once, node
+  and leaf tables in both banks.
 * 128 conditions on 16 engines: object counts of e/gamma (with track
-  isolation as a selection bit), jets, muons and taus, sum bits, and pairs among the four leading objects of two of the
-  e/gamma, jet and muon lists with delta-eta, delta-phi and
-  mass-squared windows from cosh and cos tables. 64 algorithms with truth
-  tables, exact fractional prescalers and masks.
+  isolation as a selection bit), jets, muons and taus, sum bits, the
+  boosted-tree score against a signed threshold, and pairs among the four
+  leading objects of two of the e/gamma, jet and muon lists with delta-eta,
+  delta-phi and mass-squared windows from cosh and cos tables. 64
+  algorithms with truth tables, exact fractional prescalers and masks.
 * Trigger-enable guard after reset and resync, orbit and crossing counters,
   four trigger rules, DAQ-busy and derandomizer vetoes.
 * 128 rate counters (before and after prescale, counted before the mask and
   the vetoes) in register-file RAM, read through APB under traffic.
-* Eight-record derandomizer with busy at six, AXI4-Stream output of 28-beat
+* Eight-record derandomizer with busy at six, AXI4-Stream output of 29-beat
   records that carry the sorted objects of all four lists, the track-isolation
-  flags and the vertex.
+  flags, the vertex and the score.
 * Banks A and B for every register and table, swap at an orbit marker and
   copy of the new active bank into the shadow bank.
 
