@@ -107,6 +107,7 @@ Data flow
     8 trk lanes -+-> eul_lnk -> eul_cal -> eul_jet -> eul_srt(jet) ------+-> eul_gdl -> eul_tcs -> L1A
     4 muo lanes -+     |  |          |     |\-> eul_tau -> eul_srt(tau) --+      |           |
                        |  |          |     \--> eul_muo -> eul_srt(mu) ---+      |           |
+                       |  |          |     (four lists) -> eul_bdt -------+      |           |
                        |  |          +---> eul_sum <- (jet rows) ---------+      v           v
                        |  +-> tracks to eul_trk                               eul_daq <-----+-> AXI4-Stream
                        +----> muon words to eul_muo                eul_csr <-> APB4, every unit
