@@ -4,10 +4,10 @@ Known issues
 Each entry is a known failure, an unmet target or a weakness of the
 verification, with its reason. No test of the regression list fails at
 present (``dv/tests/known_failing.txt`` is empty). Every feature of release
-1.0, the tau candidates, the z-vertex association of tracks and the
-track-based isolation are built. The other later features of the
-requirements are not built yet: the boosted-tree score and the spy and
-playback buffers.
+1.0, the tau candidates, the z-vertex association of tracks, the
+track-based isolation and the boosted-tree score are built. The last later
+feature of the requirements, the spy and playback buffers, is not built
+yet.
 
 Targets not yet met or not yet measured
 ---------------------------------------
