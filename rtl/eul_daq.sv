@@ -71,8 +71,12 @@ module eul_daq
     $error("eul_daq: fewer slots than records and pending crossings");
   end
 
-  // two words in the output buffer cover the read latency at full rate
-  localparam int unsigned BufWords = 2;
+  // The body writes of a crossing leave three read cycles of ten. Three
+  // words in the output buffer let a read start in each of them, where two
+  // words allowed two, which no longer kept up with a 29-beat record.
+  localparam int unsigned BufWords = 3;
+  localparam int unsigned BufIdxW = $clog2(BufWords);
+  localparam logic [BufIdxW-1:0] LastBuf = BufIdxW'(BufWords - 1);
 
   typedef struct packed {
     xnum_t xnum;
@@ -194,8 +198,8 @@ module eul_daq
   // output buffer
   word_t [BufWords-1:0] buf_q;
   logic [BufWords-1:0] buf_last_q;
-  logic buf_wr_q;
-  logic buf_rd_q;
+  logic [BufIdxW-1:0] buf_wr_q;
+  logic [BufIdxW-1:0] buf_rd_q;
   logic [1:0] buf_cnt_q;
   logic [BeatIdxW-1:0] beat_q;
   logic out_load;
@@ -517,18 +521,18 @@ module eul_daq
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
-      buf_wr_q  <= 1'b0;
-      buf_rd_q  <= 1'b0;
+      buf_wr_q  <= '0;
+      buf_rd_q  <= '0;
       buf_cnt_q <= '0;
       beat_q    <= '0;
       tvalid_q  <= 1'b0;
       tlast_q   <= 1'b0;
     end else begin
       if (rd_valid_q) begin
-        buf_wr_q <= !buf_wr_q;
+        buf_wr_q <= (buf_wr_q == LastBuf) ? '0 : buf_wr_q + 1'b1;
       end
       if (buf_pop) begin
-        buf_rd_q <= !buf_rd_q;
+        buf_rd_q <= (buf_rd_q == LastBuf) ? '0 : buf_rd_q + 1'b1;
       end
       buf_cnt_q <= buf_cnt_q + 2'(rd_valid_q) - 2'(buf_pop);
       if (out_load) begin

@@ -259,6 +259,13 @@ module daq_records
   logic [4:0] position;
 `endif
 
+  // output buffer of eul_daq, a ring of BufWords words
+  localparam int unsigned BufWords = 3;
+
+  function automatic logic [1:0] buf_at(logic [1:0] first, int k);
+    return 2'((32'(first) + k) % BufWords);
+  endfunction
+
   function automatic logic [4:0] wrap(logic [4:0] value);
     return 5'(32'(value) % RecordWords);
   endfunction
@@ -337,17 +344,18 @@ module daq_records
       head = wrap(word_of(next_beat));
       assert (!u_daq.ram_last_q || (u_daq.ram_ce_q && !u_daq.ram_we_q));
       assert (!u_daq.rd_last_q || u_daq.rd_valid_q);
-      assert (u_daq.buf_cnt_q <= 2'd2);
-      assert (reads + 5'(u_daq.rd_valid_q) + 5'(u_daq.buf_cnt_q) <= 5'd2);
-      assert (u_daq.buf_wr_q == (u_daq.buf_rd_q ^ u_daq.buf_cnt_q[0]));
+      assert (u_daq.buf_cnt_q <= 2'(BufWords));
+      assert (reads + 5'(u_daq.rd_valid_q) + 5'(u_daq.buf_cnt_q) <= 5'(BufWords));
+      assert (32'(u_daq.buf_rd_q) < BufWords);
+      assert (u_daq.buf_wr_q == buf_at(u_daq.buf_rd_q, 32'(u_daq.buf_cnt_q)));
       assert (u_daq.beat_q == ((32'(next_beat) >= Beats) ? 2'd0 : 2'(next_beat)));
       tail = 5'(tvalid && tlast);
       pipe_beats = '0;
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < BufWords; k++) begin
         if (k < 32'(u_daq.buf_cnt_q)) begin
-          assert (u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)] == (wrap(head + 5'(k)) == LastWord));
-          tail += 5'(u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)]);
-          pipe_beats += word_beats(u_daq.buf_last_q[u_daq.buf_rd_q^1'(k)]);
+          assert (u_daq.buf_last_q[buf_at(u_daq.buf_rd_q, k)] == (wrap(head + 5'(k)) == LastWord));
+          tail += 5'(u_daq.buf_last_q[buf_at(u_daq.buf_rd_q, k)]);
+          pipe_beats += word_beats(u_daq.buf_last_q[buf_at(u_daq.buf_rd_q, k)]);
         end
       end
       if (u_daq.rd_valid_q) begin
@@ -426,10 +434,10 @@ module daq_records
       next_word = word_of(next_beat);
       assert (5'(tail) * 5'(RecordWords) == next_word + 5'(u_daq.buf_cnt_q) +
               5'(u_daq.rd_valid_q) + reads - 5'(u_daq.rd_word_q));
-      for (int k = 0; k < 2; k++) begin
+      for (int k = 0; k < BufWords; k++) begin
         if (k < 32'(u_daq.buf_cnt_q)) begin
           position = next_word + 5'(k);
-          assert (word_ok(u_daq.buf_q[u_daq.buf_rd_q^1'(k)], wrap(position),
+          assert (word_ok(u_daq.buf_q[buf_at(u_daq.buf_rd_q, k)], wrap(position),
                           delivered_q + 32'(position) / RecordWords, accept_xnum_q));
         end
       end
