@@ -238,7 +238,7 @@ void test_r11_track_crc(Env& env) {
                                   std::to_string((e >> 18) & 0x3F), 0, cat);
     }
   };
-  env.run_crossings(120);
+  env.run_crossings(160);
   expect_reg(env, EUL_REG_LANE_MASK(2), ~0u, EUL_LANE_BIT(bad_lane), "LANE_MASK2 after the CRC error");
   env.finish();
   env.expect(photons >= 20, 0, "photons next to the seam checked", 20, photons);
