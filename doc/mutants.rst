@@ -293,6 +293,24 @@ difference at cycle 22. The fifth, a changed reset value of ``iso_set_q``,
 fails on the register equality at the first step. These runs are not part
 of ``make mutants``.
 
+``dv/mutants/bdt_equiv.sv`` puts ``eul_bdt`` and its mutated copy side by
+side in the same way, with a reset in the first cycle, and assumes one rule
+of its input: the sorted e/gamma list keeps its tag from one valid to the
+next, as the output register of the sorter does. It does not compare the
+two copies' ports. It proves, by 1-step induction with Yices
+(``bdt_equiv.sby``), that the row-read phase of the two copies is equal,
+that from the cycle after each list on both copies hold the list's tag in
+``eg_head_q``, and that every table read request carries the same bank in
+both. ``eg_head_q`` has no other reader than that bank (apart from
+simulation assertions), and the table takes the bank only with a read
+request, so the rest of the two copies sees the same inputs in every cycle.
+The proof holds only for a fault that changes no line but those that write
+``eg_head_q``, which is the case of ``m44``. Before use it was run against a
+copy in which ``eg_head_q`` is never written, and it failed on the bank of
+the first row read. A first version that also compared every register and
+the ports of the two copies had not closed its induction after 15 minutes,
+and was replaced.
+
 Limits of a run
 ---------------
 
@@ -350,7 +368,13 @@ gets rows on its new logic, and changes nothing else in the draw. Before
 that draw the named tests of ``eul_trk`` in ``draw.py`` were changed from
 ``eg_corners`` to ``trk_vertex`` (control) and ``trk_iso`` (data), which
 affects only the rows drawn after it.
-Of the 38 active rows, 20 are in control and 18 in data lines.
+The fifth draw (seed 30, ``--add 4 --unit eul_bdt``) took its rows from
+``eul_bdt`` when the boosted-tree score was added, ``m42`` to ``m45``, two
+in control and two in data lines, with ``bdt_random`` as the named test of
+the unit for both. ``m45`` inverts an elaboration check of the schedule
+constants, whose ``$error`` stops slang and Yosys, while Verilator builds the
+same binary as the base build, so the row was removed as a build error.
+Of the 41 active rows, 22 are in control and 19 in data lines.
 
 The track change moved the window bounds and the window test of
 ``eul_trk`` into the functions ``make_window`` and ``in_window``, which
@@ -457,6 +481,14 @@ Every mutant that survived its first test was resolved as follows.
      - proved equivalent by ``muo_equiv``, because the accumulators have no
        reset and the first super-tower row 0 overwrites them before row 9
        reads them
+
+   * - ``m44``
+     - ``eul_bdt`` takes the e/gamma list's tag into ``eg_head_q`` in every
+       cycle without a valid list instead of the cycle with one
+     - proved equivalent by ``bdt_equiv``, because the list holds its tag
+       until the next crossing's list, so the register holds the same tag
+       from the cycle after the list on, and it is read only as the bank of
+       the row reads from the third cycle after the list
 
 The three new tests are in ``dv/tb/tests_mutants.cpp`` and in the
 regression list. Each passes on the unmutated design and fails on its
