@@ -184,6 +184,19 @@ Design notes that a user should know
 * The sums and muon units assume crossings exactly ten cycles apart, which
   the strobe rules guarantee. Assertions check it.
 * Reserved bits of table words read as 0, as for registers.
+* ``eul_bdt`` holds the leading four entries of the e/gamma and tau lists
+  once and of the muon list twice, as the architecture plans. The e/gamma
+  and tau lists keep their data for a whole crossing, so those two holds
+  and one of the muon holds, about 280 flip-flops, could be dropped. This
+  has not been tried.
+* The table-access answer of ``eul_bdt`` (word selects, read merge and the
+  registered answer) repeats that of ``eul_gdl``. It could move into the
+  shared table module ``eul_gdl_tbl``, which was left unchanged because its
+  layout (below) was run on its current text.
+* A record of 29 beats fills an eighth RAM word for one beat, so the body
+  write of every crossing takes seven of its ten RAM cycles. The output
+  buffer of ``eul_daq`` holds three words so that the three read cycles
+  left keep the stream at a beat per cycle.
 
 Verification gaps
 -----------------
@@ -256,6 +269,16 @@ Verification gaps
   the harness's own evaluation of pair conditions does not model duplicate
   removal. The model does, and the scoreboard compares every decision with
   it.
+* ``bdt_features`` places jets up to about 5,300 and taus up to 8,191 in
+  ET, so the upper bits of those two features are compared only in the
+  random tables of ``bdt_random``. Bank A's tree tables after the clear at
+  reset are checked through the model only, because the tests' first swap
+  copies over them. The cover point ``CopyWaitsForBdt`` (the other tables'
+  copies ending before the tree table's) cannot be reached with this
+  schedule and is measured but not required (``dv/coverage.mk``).
+* The proof of ``m44`` (``bdt_equiv``) assumes that the sorted e/gamma list
+  keeps its tag from one valid to the next. ``eul_srt`` holds its output
+  register that way, which no assertion or proof checks.
 * ``QuietInReset`` in ``eul_top`` is not checked at the first clock edge of
   a simulation. Verilator applies an asynchronous reset that is already low
   at time zero only at that edge, so outputs can show their random initial
