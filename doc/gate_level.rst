@@ -303,6 +303,45 @@ trigger vector, was not run again at gate level.
      - 3 min 34 s, 17 s
      - 0.94 GB
 
+With the boosted-tree score, the new unit and the two units whose
+netlists changed beyond a field or two were run again one after another
+with ``GLS_JOBS=2``, beside layouts and a synthesis run: ``make gls`` and
+``make gls-reset`` with ``GLS_UNIT`` set to ``eul_bdt``, ``eul_daq`` and
+``eul_csr``. ``smoke`` passed on each with no mismatch and no assertion,
+and the reset check passed on each. The ``eul_bdt`` run was made before the
+three-word output buffer of ``eul_daq``, whose RTL it kept around the
+netlist, and ``smoke`` runs with the tree tables as cleared at reset, so it
+checks the netlist's score of 0 and its table clear, not a trained tree.
+A run of ``bdt_random`` on the same netlist was started and then stopped
+to free memory for the layouts, and has not been made. ``eul_gdl``, whose
+change is the score in its trigger vector and the score compare of its
+engines, was not run again at gate level: its build needs 6.7 GB and 31
+minutes, which did not fit beside the layouts.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Cells
+     - ``smoke``, reset check
+     - ``make gls`` in all, reset check
+     - Peak memory
+   * - ``eul_bdt``
+     - 26,370
+     - pass (342 decisions, 70 records), pass
+     - 10 min 22 s, 16 s
+     - 0.80 GB
+   * - ``eul_daq``
+     - 10,570
+     - pass (336 decisions, 82 records), pass
+     - 4 min 0 s, 17 s
+     - 0.67 GB
+   * - ``eul_csr``
+     - 38,698
+     - pass (336 decisions, 82 records), pass
+     - 6 min 58 s, 30 s
+     - 0.96 GB
+
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the
 preparation above, and has not been run again on the units that the taus
