@@ -100,13 +100,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_daq``
-     - full, 28-beat records
-     - 15,749
-     - 1,825.6
+     - full, 29-beat records
+     - 17,206
+     - 2,046.6
      - 3,112.2
-     - +1,093.4
-     - +2.7
-     - +61.1
+     - +1,033.3
+     - +1.1
+     - +83.3
      - 0
      - 0
    * - ``eul_tau``
@@ -150,13 +150,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_gdl_eng``
-     - full, one of the 16 condition engines of ``eul_gdl`` (``Copies 8``), with the tau list and the track-isolation bit
-     - 16,508
-     - 1,659.7
+     - full, one of the 16 condition engines of ``eul_gdl`` (``Copies 8``), with the tau list, the track-isolation bit and the score condition
+     - 16,383
+     - 1,641.6
      - 0
-     - +821.5
-     - +11.6
-     - +87.8
+     - +945.5
+     - +13.1
+     - +89.0
      - 0
      - 0
    * - ``eul_gdl_tbl``
@@ -388,6 +388,74 @@ instances. It ran with ``NUM_CORES=2`` beside the ``eul_trk`` run, a
 synthesis run and simulation builds. ``eul_cal`` takes its code decode from
 ``eul_pkg`` now, the same function moved from the unit, and its reduced
 layout was not run again.
+
+Boosted-tree score
+~~~~~~~~~~~~~~~~~~
+
+With the boosted-tree score, the new unit and the units whose RTL changed
+were taken through the flow on that RTL, on the eight cores of the build
+machine, with up to four layouts, a synthesis run and simulation builds
+beside each other:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Result
+   * - condition engine
+     - ``make pnr UNIT=eul_gdl_eng PARAMS="Copies 8"``
+     - routed clean, 56 min, 10.8 GB
+   * - ``eul_daq``
+     - ``make pnr UNIT=eul_daq``
+     - routed clean, 56 min of which its detailed route was held for 8,
+       9.0 GB
+   * - ``eul_bdt``
+     - ``make pnr UNIT=eul_bdt``
+     - BDT_RESULT
+   * - condition table
+     - ``make pnr UNIT=eul_gdl_tbl RUN=eul_gdl_tbl_cond PARAMS="Width 2976"``
+     - not routed in two runs (below)
+   * - ``eul_gdl``, reduced
+     - ``make pnr UNIT=eul_gdl RUN=eul_gdl_reduced PARAMS="NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1"``
+     - held before detailed routing, not finished
+   * - ``eul_csr``
+     - ``make pnr UNIT=eul_csr``
+     - stopped in detailed routing, not finished
+
+The engine (16,383 instances, +945.5 ps of setup slack at WC, +13.1 ps of
+hold slack at BC and +89.0 ps at WC) carries the signed compare of the score
+with the condition's threshold. ``eul_daq`` with the 29-beat record and its
+three-word output buffer has 17,206 instances and meets setup at WC with
++1,033.3 ps, hold at BC with +1.1 ps and at WC with +83.3 ps. An earlier run
+of ``eul_daq`` on the two-word buffer was routed too and is not counted.
+
+BDT_TEXT
+
+The condition table with its 65th tile did not reach a routed result. With
+the settings that routed it at 64 tiles (15 percent utilization, 6 um
+halos, 45 ps hold margin), global routing ended after its 30 extra
+iterations with 405 overflowing cells (at most 7 in one direction), in 41
+minutes at 1.6 GB. A second run at 12 percent utilization stopped in clock
+tree synthesis, whose hold repair reached its buffer limit after 7,729
+buffers with -146 ps of hold slack left at the write data of the register
+files of the larger die. ``syn/config.mk`` keeps 15 percent.
+
+Memory decided the rest. Detailed routing of ``eul_bdt`` took 10 to 13 GB,
+of ``eul_csr`` 13 GB and of the reduced ``eul_gdl`` 14 GB in its run before
+the taus, and two of them do not fit in the 24 GB of the machine. The first
+detailed route of ``eul_bdt`` was stopped by the kernel at 70 percent of its
+first pass beside the route of ``eul_daq`` and a synthesis run, and the
+second in its second pass when a gate-level build started beside it. The
+route of ``eul_csr`` was ended by hand in its second pass (11,179
+violations left at 30 percent of it, after 14,332 at the end of the first)
+to give ``eul_bdt`` the memory, and the reduced ``eul_gdl`` was held,
+stopped, from the start of its detailed routing. Neither was started again.
+The routed results of ``eul_csr`` and of the reduced ``eul_gdl`` in Routed
+results are those of the RTL before the score. The change to ``eul_csr`` is
+the address decode and answer of the tree tables and the wait for their
+copy, and the change to ``eul_gdl`` is the score in the held trigger vector,
+whose compare the engine run above contains.
 
 The muon sorter (``u_srt_mu``) is small enough to run at the product's
 shape, so its run leaves nothing out. It was run with ``RUN=eul_srt_mu`` on
