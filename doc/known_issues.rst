@@ -287,6 +287,14 @@ Verification gaps
 Sign-off runs
 -------------
 
+* With the boosted-tree score, the reduced whole ``eul_gdl`` and ``eul_csr``
+  were not routed again. Their detailed routes (about 13 and 14 GB) did not
+  fit beside that of ``eul_bdt`` in the machine's memory: the route of
+  ``eul_csr`` was ended in its second pass and the reduced ``eul_gdl`` was
+  held before its detailed route (``doc/timing.rst``). Their routed results
+  are those of the RTL before the score. ``eul_gdl`` was not checked at gate
+  level with the score either, and ``eul_bdt``'s netlist was run at gate
+  level with ``smoke`` only, whose tree tables are those cleared at reset.
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the
