@@ -161,7 +161,7 @@ BdtScoreHighest | score of 32752
 BdtScoreNegative | negative score
 BdtScorePositive | positive score
 BdtAccessWaited | tree table access waiting behind a pipeline read
-BdtAccessInClear | tree table access made while the clear after reset runs
+BdtAccessInClear | tree table access set up while the clear after reset runs, held back by eul_csr
 BdtCopyDone | tree table copy done
 BdtNodeWrite | BDT_NODE word written
 BdtLeafWrite | BDT_LEAF word written

@@ -23,8 +23,7 @@ module eul_cover_bdt
     input tbl_req_t                                               tbl_req_i,
     input logic                                                   tbl_ack_i,
     input logic      [          3:0]                              acc_wait_i,
-    input logic                                                   copy_done_i,
-    input logic                                                   clear_done_i
+    input logic                                                   copy_done_i
 );
 
   localparam logic [2:0] LeafPage = 3'h6;
@@ -125,7 +124,6 @@ module eul_cover_bdt
 
   // one cycle in the wait state is the access taking the read port at once
   `EUL_COVER(BdtAccessWaited, acc_wait_i > 4'd1)
-  `EUL_COVER(BdtAccessInClear, tbl_req_i.req && !clear_done_i)
   `EUL_COVER(BdtCopyDone, copy_done_i)
   `EUL_COVER(BdtNodeWrite, tbl_ack_i && tbl_req_i.we && !acc_leaf)
   `EUL_COVER(BdtLeafWrite, tbl_ack_i && tbl_req_i.we && acc_leaf)
@@ -151,6 +149,5 @@ bind eul_bdt eul_cover_bdt u_cover (
     .tbl_req_i   (tbl_req_i),
     .tbl_ack_i   (tbl_rsp_o.ack),
     .acc_wait_i  (u_tbl.acc_wait_q),
-    .copy_done_i (copy_done_o),
-    .clear_done_i(clear_done_o)
+    .copy_done_i (copy_done_o)
 );
