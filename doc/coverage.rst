@@ -327,6 +327,69 @@ the frame ends. The counts are those of the run given under Results.
      - record written with a vertex found
      - 15673
 
+   * - ``CondScoreHolds``, ``CondScoreFails``, ``CondScoreNegThrHolds``
+     - ``eul_gdl_eng``
+     - score condition true, false, and true with a negative threshold
+     - 740920, 671125, 551003
+   * - ``ScoreVectorNegative``, ``ScoreVectorPositive``
+     - ``eul_gdl``
+     - negative and positive score entering the trigger vector
+     - 20847, 20453
+   * - ``RecordScoreNegative``
+     - ``eul_daq``
+     - record written with a negative score
+     - 3294
+   * - ``BdtErrorWhilePending``
+     - ``eul_csr``
+     - tree-table access answered with PSLVERR while a swap is pending
+     - 187
+   * - ``BdtAccessInClear``
+     - ``eul_csr``
+     - tree-table access set up while the clear after reset runs, which
+       ``eul_csr`` holds back until every clear is over
+     - hit (``bdt_reset``)
+   * - ``CopyBdtFirst``
+     - ``eul_csr``
+     - tree-table copy after a swap done before the other tables' copies
+     - 5040
+   * - ``BdtLane0Leaf0`` to ``BdtLane1Leaf15``
+     - ``eul_bdt``
+     - each of the 16 leaf indices reached in each of the two tree lanes
+     - 6621 to 1072731
+   * - ``BdtFeatAtThreshold``, ``BdtFeatIndexHigh``, ``BdtThresholdZero``
+     - ``eul_bdt``
+     - node whose feature equals its threshold above 0, node on a feature
+       index from 48 to 63 with a threshold above 0, node at threshold 0 in
+       a tree with a node above 0
+     - 99459, 154754, 220421
+   * - ``BdtEgLeadInvalid``, ``BdtJetLeadInvalid``, ``BdtMuLeadInvalid``,
+       ``BdtTauLeadInvalid``
+     - ``eul_bdt``
+     - valid and invalid entries among the leading four of a list
+     - 77442, 23666, 50590, 66586
+   * - ``BdtScoreLowest``, ``BdtScoreHighest``, ``BdtScoreNegative``,
+       ``BdtScorePositive``
+     - ``eul_bdt``
+     - score of -32768, of 32752, below 0 and above 0
+     - 2651, 2987, 20847, 20453
+   * - ``BdtAccessWaited``, ``BdtCopyDone``
+     - ``eul_bdt``
+     - tree-table access waiting behind a pipeline read, copy done
+     - 122699, 504
+   * - ``BdtNodeWrite``, ``BdtLeafWrite``, ``BdtNodeRead``, ``BdtLeafRead``
+     - ``eul_bdt``
+     - node and leaf words written and read
+     - 12114, 20179, 4097, 4118
+
+``CopyWaitsForBdt`` (the other tables' copies done before the tree table's)
+is measured but not required. The copy request comes a fixed number of
+cycles after the marker crossing starts, so the copies end in the same
+order in every swap, and with this schedule the tree table ends first.
+The counts of the boosted-tree points are those of the first ``.ci/run``
+with the score, in which ``BdtAccessInClear`` still sat in ``eul_bdt``,
+where ``eul_csr`` never lets an access arrive during the clear, and was
+not hit.
+
 A condition of type 0 can never be true, so it has no point.
 ``CondPairHolds`` (a pair condition of type 4 true) is a required point
 like the others, with a count of 56025.
@@ -340,12 +403,13 @@ test.
 Results
 -------
 
-Measured by ``make coverage COVERAGE_JOBS=3`` on the 151 runs of the
-regression list, all of which passed, with the track vertex and isolation.
-After the exclusions below, 897 of 898 line points (99.9%) and 1,064 of 1,064 branch
-points (100.0%) are hit, and all 54 required cover points are hit. Every unit meets 90% of its lines and
-of its branches. ``eul_top`` is not measured, for the reason given under
-What is counted.
+Measured by the ``make coverage`` of ``.ci/run`` on two cores, on the 180
+runs of the regression list, all of which passed, with the boosted-tree
+score. After the exclusions below, 962 of 963 line points (99.9%) and 1,168
+of 1,168 branch points (100.0%) are hit, and all 112 required cover points
+are hit. ``eul_bdt`` is at 100% of its 40 line points and 56 branch points.
+Every unit meets 90% of its lines and of its branches. ``eul_top`` is not
+measured, for the reason given under What is counted.
 
 .. list-table::
    :header-rows: 1
@@ -364,9 +428,9 @@ What is counted.
      - 100.0%
      - 0
    * - ``eul_ram_1r1w``
-     - 21/21
+     - 24/24
      - 100.0%
-     - 54/54
+     - 62/62
      - 100.0%
      - 2
    * - ``eul_ram_1rw``
@@ -484,11 +548,11 @@ What is counted.
      - 100.0%
      - 14
    * - ``eul_gdl_tbl``
-     - 36/36
+     - 54/54
      - 100.0%
-     - 64/64
+     - 96/96
      - 100.0%
-     - 14
+     - 21
    * - ``eul_gdl_pair``
      - 30/30
      - 100.0%
@@ -496,7 +560,7 @@ What is counted.
      - 100.0%
      - 17
    * - ``eul_gdl_eng``
-     - 40/41
+     - 41/42
      - 97.6%
      - 32/32
      - 100.0%
@@ -513,6 +577,12 @@ What is counted.
      - 48/48
      - 100.0%
      - 6
+   * - ``eul_bdt``
+     - 40/40
+     - 100.0%
+     - 56/56
+     - 100.0%
+     - 4
    * - ``eul_tcs_rules``
      - 14/14
      - 100.0%
@@ -534,7 +604,7 @@ What is counted.
    * - ``eul_daq``
      - 43/43
      - 100.0%
-     - 77/77
+     - 83/83
      - 100.0%
      - 29
    * - ``eul_csr_bank``
@@ -544,9 +614,9 @@ What is counted.
      - 100.0%
      - 0
    * - ``eul_csr``
-     - 23/23
+     - 26/26
      - 100.0%
-     - 42/42
+     - 44/44
      - 100.0%
      - 20
    * - ``eul_top``
@@ -555,12 +625,18 @@ What is counted.
      - 0/0
      - -
      - 15
-   * - total
-     - 897/898
-     - 99.9%
-     - 1,064/1,064
+   * - ``eul_pkg``
+     - 1/1
      - 100.0%
-     - 183
+     - 2/2
+     - 100.0%
+     - 0
+   * - total
+     - 962/963
+     - 99.9%
+     - 1,168/1,168
+     - 100.0%
+     - 194
 
 The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
 Only the top-level regression list is run.
