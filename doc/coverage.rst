@@ -326,7 +326,6 @@ the frame ends. The counts are those of the run given under Results.
      - ``eul_daq``
      - record written with a vertex found
      - 15673
-
    * - ``CondScoreHolds``, ``CondScoreFails``, ``CondScoreNegThrHolds``
      - ``eul_gdl_eng``
      - score condition true, false, and true with a negative threshold
