@@ -44,7 +44,7 @@ Proofs
      - ``records_o`` equals the records held (from the cycle after the
        accept's L1A to the transfer of its last beat), busy is high exactly
        when six or more are held, the stream is valid only while a record is
-       held, ``m_axis_tlast_o`` is high on beat 27 of each record only, and
+       held, ``m_axis_tlast_o`` is high on beat 28 of each record only, and
        ``tvalid`` and ``tlast`` are held while the sink is not ready
      - full size; lane errors, vectors and decisions on the crossing
        schedule of the chip, each vector 7 + 10w cycles after its lane
@@ -225,10 +225,13 @@ induction closes and the covers reach wrap-around within a few minutes.
      - 12
      - 8
 
-A record shorter than 28 beats keeps its first words and ends with the word
+A record shorter than 29 beats keeps its first words and ends with the word
 that carries the sums, so the reduced record holds the header word and the
 sums word. The body burst after a vector then writes one word instead of
-six. ``RecordMovesOn`` allows six cycles more than the words of a record,
+seven. The last word of the full record carries one beat, the score, and
+the harness counts the beats of each word in flight accordingly. The output
+buffer of three words is a ring, and the harness follows its read pointer
+modulo three. ``RecordMovesOn`` allows six cycles more than the words of a record,
 which is 13 cycles of wait in the chip and 7 in the proof. The tau word
 is the last word of the chip's record, so no proof covers its content,
 which the top-level tests compare with the model.

@@ -257,9 +257,13 @@ Verification gaps
   ``64 * S = iso_frac * E``. The directed test ``trk_iso`` places it.
 * The directed track tests (``trk_vertex``, ``trk_assoc``, ``trk_iso``,
   ``trk_swap``) ask for a record of every tagged crossing and space those
-  crossings at least four apart, because a record of 28 beats leaves the
+  crossings at least four apart, because a record of 28 beats left the
   stream every 34 to 35 cycles with ``tready`` held high, and closer
-  spacing fills the derandomizer.
+  spacing filled the derandomizer. The record leave time with 29 beats and
+  the three-word output buffer has not been measured. ``r11_track_crc``,
+  which accepts every crossing, was lengthened from 120 to 160 crossings
+  after its fault, because with the 29-beat record seed 3 recorded
+  crossings with 18 of the 20 photons at the seam that the test needs.
 * Pair conditions with the reserved list codes 5 to 7 are not exercised.
   Only a count condition with code 5 is (``tau_menus``).
 * No proof covers the content of the tau word of a record. The reduced

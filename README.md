@@ -140,10 +140,10 @@ checks.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins | at most 100, constant | `make test` |
-| regression | 151 top-level runs of 40 tests on the build with coverage, the harness build, 5 unit testbenches (the sorter's in four shapes) and the model's self-test (`make test-model`): 158 passed, 0 failed | all pass | `make test` |
+| regression | 180 top-level runs of 50 tests on the build with coverage, the harness build, 5 unit testbenches (the sorter's in four shapes) and the model's self-test (`make test-model`): 187 passed, 0 failed | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed (menu in `dv/tb/tests.cpp`) | 95% | `make test` (`eg_efficiency`) |
-| line and branch coverage, after exclusions | 99.9% of lines (897/898), 100.0% of branches (1,064/1,064); every unit at 90% or above, `eul_trk` at 100% of its 74 lines and 84 branches (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
-| cover points of the test plan | 54 of 54 hit, including a pair condition true, an isolated and a non-isolated tau, a tau condition true, vertices at bin 0 and at the upper edge, a window tie, no vertex with tracks, tracks kept out by association alone, the isolation sum saturated, the best track inside and outside the isolation set, an association swap and e/gamma conditions with track isolation true | all hit | `make coverage` |
+| line and branch coverage, after exclusions | 99.9% of lines (962/963), 100.0% of branches (1,168/1,168); every unit at 90% or above, `eul_bdt` at 100% of its 40 lines and 56 branches (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
+| cover points of the test plan | 112 of 112 hit, among them the 58 of the boosted-tree score: each leaf index in each tree lane, a feature at its threshold, feature indices 48 to 63, invalid leading entries of each list, the scores -32768 and 32752, score conditions true, false and with a negative threshold, a negative score in a record, tree-table accesses waiting behind the pipeline, during the clear after reset and during a pending swap, and the copy after a swap | all hit | `make coverage` |
 | formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | of 38 active rows, 4 of them drawn from `eul_tau` and 4 from the changed lines of `eul_trk`: 33 killed, 3 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`), 2 waived (`m14`, `m41`), 0 survived, in 1,176 s on two cores in the last CI run, every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
 | CI run | 161 passed, 0 failed in 34 min 23 s at a peak of 1.4 GB on a clean clone, two cores of the development machine (`taskset -c 0,1`, empty HOME) beside a layout in detailed routing, 1,176 s of it `make mutants` | under an hour on two cores, aim half an hour | `.ci/run` |
