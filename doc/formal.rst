@@ -391,7 +391,7 @@ Limits
 ------
 
 * The order and content of the records of ``eul_daq`` are proved at the
-  reduced size only. The six-word body burst of the chip, which holds off
+  reduced size only. The seven-word body burst of the chip, which holds off
   reads and the header write for six cycles, busy at six, eight records,
   three-bit record pointers and the slots above 7 are not in the proof. At
   the size of the chip ``daq_flow`` proves the counts, busy and framing,

@@ -302,7 +302,7 @@ Sign-off runs
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the
-  time of a CI run. The chip's eight records, busy at six and six-word
+  time of a CI run. The chip's eight records, busy at six and seven-word
   body burst are checked in simulation only (``RecordInOrder``). The harness
   numbers events without gaps, so a ``CNT_CLEAR`` that restarts event
   numbers is not in the proof. ``RecordMovesOn`` allows 13 cycles of wait in
