@@ -99,6 +99,16 @@ Areas are in square micrometres and slacks in picoseconds.
      - +70.0
      - 0
      - 0
+   * - ``eul_bdt``
+     - full
+     - 37,819
+     - 4,090.4
+     - 2,349.3
+     - +1,058.5
+     - +4.4
+     - +73.1
+     - 0
+     - 0
    * - ``eul_daq``
      - full, 29-beat records
      - 17,206
@@ -412,7 +422,8 @@ beside each other:
        9.0 GB
    * - ``eul_bdt``
      - ``make pnr UNIT=eul_bdt``
-     - BDT_RESULT
+     - routed clean in its third start from the global-route database, 36 min
+       for that start, 13.9 GB
    * - condition table
      - ``make pnr UNIT=eul_gdl_tbl RUN=eul_gdl_tbl_cond PARAMS="Width 2976"``
      - not routed in two runs (below)
@@ -430,7 +441,12 @@ three-word output buffer has 17,206 instances and meets setup at WC with
 +1,033.3 ps, hold at BC with +1.1 ps and at WC with +83.3 ps. An earlier run
 of ``eul_daq`` on the two-word buffer was routed too and is not counted.
 
-BDT_TEXT
+``eul_bdt`` is routed whole: 37,819 instances, 4,090.4 µm² of standard
+cells and its 23 register-file tiles, +1,058.5 ps of setup slack at WC,
++4.4 ps of hold slack at BC and +73.1 ps at WC, no DRC violation and no
+unrouted net. Its first two detailed routes were stopped by the kernel for
+memory (below), and the third, from the same global-route database, took
+five passes of the router.
 
 The condition table with its 65th tile did not reach a routed result. With
 the settings that routed it at 64 tiles (15 percent utilization, 6 um
