@@ -515,9 +515,9 @@ Least area is the rule for the block. ``make synth`` maps the design onto
 the ASAP7 RVT cells of the slow corner, leaving out the cells that the
 platform keeps out of the OpenROAD flow, and adds up the Liberty areas of
 the standard cells and of the RAM macros in every unit. With pair
-conditions, rate counters, the taus and the track vertex and isolation the
-block comes to 190,573 µm², of which 21,948 µm² are 215 RAM macros. Three
-units take 51% of it:
+conditions, rate counters, the taus, the track vertex and isolation and the
+boosted-tree score the block comes to 194,727 µm², of which 23,843 µm² are
+238 RAM macros. Three units take 50% of it:
 
 .. list-table::
    :header-rows: 1
@@ -529,23 +529,23 @@ units take 51% of it:
      - Total (µm²)
      - Share of block
    * - ``eul_gdl``
-     - 23,950
-     - 39,969
+     - 23,982
+     - 40,287
      - 6,676
-     - 46,644
-     - 24.5%
+     - 46,963
+     - 24.1%
    * - ``eul_egc``
      - 29,000
      - 26,811
      - 0
      - 26,811
-     - 14.1%
+     - 13.8%
    * - ``eul_cal``
      - 16,456
-     - 20,483
+     - 20,575
      - 2,967
-     - 23,450
-     - 12.3%
+     - 23,542
+     - 12.1%
 
 In ``eul_gdl`` the pair kinematics and the pair slots of the 16 condition
 engines are most of the growth from the earlier 26,492 µm². Each engine
@@ -580,6 +580,19 @@ the vertex and the 12 isolation sums, each taking the masked pT of eight
 tracks in a cycle, and the second window's compares of the 96 track and
 cluster pairs are most of that growth. The window sums add each pair of
 lanes once and mask the adder inputs.
+
+The boosted-tree score adds 2,765 flip-flops and 5,608 µm² to the block.
+``eul_bdt`` takes 2,427 flip-flops and 5,146 µm² (3,251 µm² of cells and
+1,896 µm² in 23 register-file tiles) against its share of 3,500 and
+9,000 µm². Its flops are the held leading entries of the four lists (the
+muons twice), the 48 features, the registered table row and the leaves
+kept for the leaf stage, and its logic is mostly the 30 feature selects of
+48 ways. The score in the trigger vector and the score compare of the
+engines add 32 flip-flops and 329 µm² to ``eul_gdl``, the tree-table port
+47 and 20 µm² to ``eul_csr``, and the 29th beat with the third output
+buffer word 259 and 145 µm² to ``eul_daq``. Of the 2,000 flip-flops that
+the later features share for decision, readout and registers, 1,154 are
+used.
 
 The engine pair slots are the first place to look for a saving. Streaming
 the pairs of a condition over two engine cycles, or sharing the window

@@ -457,7 +457,7 @@ tree synthesis, whose hold repair reached its buffer limit after 7,729
 buffers with -146 ps of hold slack left at the write data of the register
 files of the larger die. ``syn/config.mk`` keeps 15 percent.
 
-Memory decided the rest. Detailed routing of ``eul_bdt`` took 10 to 13 GB,
+Memory decided the rest. Detailed routing of ``eul_bdt`` took 10 to 14 GB,
 of ``eul_csr`` 13 GB and of the reduced ``eul_gdl`` 14 GB in its run before
 the taus, and two of them do not fit in the 24 GB of the machine. The first
 detailed route of ``eul_bdt`` was stopped by the kernel at 70 percent of its
