@@ -88,10 +88,12 @@ Targets not yet met or not yet measured
   slack of the routed units. The full unit has not been routed.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
-  by ``make synth``. The block total (135,629, with pair conditions,
-  rate counters, the taus and the track vertex and isolation) is under the
-  limit by 14,371, of which the later features still to be built are
-  planned to take about 6,200.
+  by ``make synth``. The block total (138,393, with pair conditions,
+  rate counters, the taus, the track vertex and isolation and the
+  boosted-tree score) is under the limit by 11,607, of which the spy and
+  playback buffers are planned to take 1,500 and their changes to
+  ``eul_lnk`` and ``eul_csr`` part of the 846 left of the decision,
+  readout and register share.
 * The 80 register-file tiles of the ``eul_gdl`` condition and algorithm
   tables are half full (16 of 32 rows). A tile returns one row per cycle,
   and the active bank's eight rows must be read in eight of the ten cycles
