@@ -17,10 +17,10 @@ Targets not yet met or not yet measured
   Recovery and removal at the reset pins are not timed there, and every net
   that drives more than 16 pins is given the load of 16 pins, because
   placement buffers it, so the delay of those buffer trees is not counted.
-  On that basis every unit meets setup at 2.5 ns, with 828 ps of slack at
+  On that basis every unit meets setup at 2.5 ns, with 893 ps of slack at
   the least (``eul_csr``, from ``paddr_i``). After placement and clock tree
   synthesis (``make pnr UNIT=<unit>``, ``doc/timing.rst``), ``eul_tcs``,
-  ``eul_trk``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
+  ``eul_trk``, ``eul_bdt``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
   setup at 2.5 ns. ``eul_muo`` meets it routed with two of its four muon
   lanes, by +213 ps from the input ``st_row_i`` into the isolation sum.
   ``eul_cal``, ``eul_lnk``, ``eul_sum``, ``eul_egc``,
