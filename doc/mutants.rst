@@ -425,6 +425,16 @@ then ended with 33 killed, 3 equivalent, 0 survived and 2 waived, with 3
 rows removed, in 1,176 s. Its base build took 399 s, and ``m09``, ``m16``
 and ``m33`` took 497 s, 246 s and 272 s.
 
+With the boosted-tree score, a first run on a scratch copy of the tree
+with only ``m42`` to ``m45`` in its table killed ``m42`` and ``m43``, and
+``m44`` survived ``bdt_random/1``. ``m45`` was reported as not run, because
+its binary equals the base build's. After the proof of ``m44`` and the
+removal of ``m45``, a run of ``make mutants MUTANT_JOBS=4`` on four cores of
+the final tree, beside a layout and a two-core ``.ci/run``, ended with 35
+killed, 4 equivalent, 0 survived and 2 waived, with 4 rows removed, in
+720 s. ``m09``, ``m16`` and ``m33`` took 516 s, 343 s and 298 s, and the
+proof of ``m44`` 3 s.
+
 Every mutant that survived its first test was resolved as follows.
 
 .. list-table::
