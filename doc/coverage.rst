@@ -346,7 +346,7 @@ the frame ends. The counts are those of the run given under Results.
      - ``eul_csr``
      - tree-table access set up while the clear after reset runs, which
        ``eul_csr`` holds back until every clear is over
-     - hit (``bdt_reset``)
+     - 6
    * - ``CopyBdtFirst``
      - ``eul_csr``
      - tree-table copy after a swap done before the other tables' copies
@@ -384,10 +384,12 @@ the frame ends. The counts are those of the run given under Results.
 is measured but not required. The copy request comes a fixed number of
 cycles after the marker crossing starts, so the copies end in the same
 order in every swap, and with this schedule the tree table ends first.
-The counts of the boosted-tree points are those of the first ``.ci/run``
-with the score, in which ``BdtAccessInClear`` still sat in ``eul_bdt``,
-where ``eul_csr`` never lets an access arrive during the clear, and was
-not hit.
+The counts of the boosted-tree points other than ``BdtAccessInClear`` are
+those of the first ``.ci/run`` with the score. That run failed on
+``BdtAccessInClear``, which then sat in ``eul_bdt``, where ``eul_csr`` never
+lets an access arrive during the clear. The point moved to ``eul_csr``, and
+its count is that of the second run, whose line, branch and other cover
+figures are the same.
 
 A condition of type 0 can never be true, so it has no point.
 ``CondPairHolds`` (a pair condition of type 4 true) is a required point
