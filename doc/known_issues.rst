@@ -14,9 +14,9 @@ Targets not yet met or not yet measured
 
 * The time of ``.ci/run`` on two cores with the boosted-tree score has not
   been measured to its end. Its lint, elab, test and coverage took 20
-  minutes on two cores beside a layout; ``make formal`` and ``make mutants``
-  passed on four cores, and the mutants took 720 s there. The last full
-  two-core run, before the score, took 34 minutes.
+  minutes on two cores beside a layout and ``make formal`` 7 more;
+  ``make mutants`` passed on four cores in 720 s. The last full two-core
+  run, before the score, took 34 minutes.
 * 400 MHz is not demonstrated for the whole block as one placed design.
   ``make synth`` times the data pins of the netlist before placement.
   Recovery and removal at the reset pins are not timed there, and every net

@@ -146,7 +146,7 @@ checks.
 | cover points of the test plan | 112 of 112 hit, among them the 58 of the boosted-tree score: each leaf index in each tree lane, a feature at its threshold, feature indices 48 to 63, invalid leading entries of each list, the scores -32768 and 32752, score conditions true, false and with a negative threshold, a negative score in a record, tree-table accesses waiting behind the pipeline, during the clear after reset and during a pending swap, and the copy after a swap | all hit | `make coverage` |
 | formal proofs | 13 of 13 pass: 12 by k-induction (`daq_order` at four records of eight beats, the register and table copies after a swap, the rate counter wrap among them) and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | of 41 active rows, 4 of them drawn from `eul_tau`, 4 from the changed lines of `eul_trk` and 3 from `eul_bdt`: 35 killed, 4 proved equivalent (`m16` by `eqy`, `m09` and `m33` by a miter under the input rules of `eul_muo`, `m44` by one under the list rule of `eul_bdt`), 2 waived (`m14`, `m41`), 0 survived, in 720 s of `make mutants MUTANT_JOBS=4` on four cores, every unit a hierarchical block of the mutant build (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | on a clean clone with an empty HOME on two cores of the development machine (`taskset -c 0,1`), beside a layout in detailed routing and a four-core `make formal mutants`: lint, elab, `make test` (187 passed, 0 failed) and `make coverage` took 20 minutes; that run had not reached the end of `make formal` and `make mutants` when this was written, so the two-core total is not measured; `make formal` (13 of 13) and `make mutants` (720 s) passed on four cores | under an hour on two cores, aim half an hour | `.ci/run` |
+| CI run | on a clean clone with an empty HOME on two cores of the development machine (`taskset -c 0,1`), beside a layout in detailed routing and a four-core `make formal mutants`: lint, elab, `make test` (187 passed, 0 failed) and `make coverage` took 20 minutes and `make formal` (13 of 13) 7 more; that run had not reached the end of `make mutants` when this was written, so the two-core total is not measured; `make mutants` passed on four cores in 720 s | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 138,393: release 1.0 had 124,525, the taus and the track vertex and isolation took it to 135,628, and the boosted-tree score adds 2,765 | under 150,000 | `make synth` |
 | taus against their share | `eul_tau` 4,963 flip-flops and 4,648 µm², the tau sorter 3,696 and 4,794 µm², together 8,659 and 9,441 µm²; the tau list adds 632 flip-flops, 549 µm² of cells and one 82 µm² register-file tile (the wider condition row) to `eul_gdl`, and the tau registers 46 flip-flops to `eul_csr` | taus 10,000 flip-flops (finder 6,000, sorter 4,000) and 14,000 µm²; decision, readout and registers 2,000 and 3,000 µm² for all later features | `make synth` |
 | track vertex and isolation against their share | 1,767 flip-flops (`eul_trk` 1,628, `eul_csr` 90, `eul_daq` 30 and `eul_gdl` 18); before the score, `eul_trk` has 4,562 flip-flops and 8,630 µm², 4,064 µm² more than in release 1.0 | 4,000 flip-flops and 5,000 µm² | `make synth` |
