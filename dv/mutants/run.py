@@ -617,6 +617,7 @@ def main():
     ap = argparse.ArgumentParser()
     ap.add_argument("--jobs", type=int, default=2)
     ap.add_argument("--timeout", type=int, default=900, help="wall-clock limit of one test run, in seconds")
+    ap.add_argument("--rows", help="run only these rows (ids separated by commas), for runs by hand")
     args = ap.parse_args()
 
     for tool in TOOLS:
@@ -624,6 +625,13 @@ def main():
             sys.exit("mutants: %s is not on PATH" % tool)
     rows = read_table()
     active = [r for r in rows if not r["note"].startswith("removed")]
+    removed = len(rows) - len(active)
+    if args.rows:
+        wanted = set(args.rows.split(","))
+        unknown = wanted - set(r["id"] for r in active)
+        if unknown:
+            sys.exit("mutants: no active row %s" % ", ".join(sorted(unknown)))
+        active = [r for r in active if r["id"] in wanted]
     for row in active:
         if not re.fullmatch(r"[a-z_0-9]+/\d+", row["test"]):
             sys.exit("mutants: %s names no test" % row["id"])
@@ -674,7 +682,7 @@ def main():
     order = ["killed", "equivalent", "survived", "waived"]
     parts = ["%d %s" % (statuses.count(s), s) for s in order]
     parts += ["%d %s" % (statuses.count(s), s) for s in sorted(set(statuses) - set(order))]
-    say("%s; %d removed from the table; %.0f s" % (", ".join(parts), len(rows) - len(active), time.time() - start))
+    say("%s; %d removed from the table; %.0f s" % (", ".join(parts), removed, time.time() - start))
     waivers = sum(1 for r in rows if r["note"].startswith("waived"))
     if waivers > 2:
         say("mutants: %d rows are waived, at most two may be" % waivers)
