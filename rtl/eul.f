@@ -33,6 +33,7 @@ rtl/eul_srt_merge.sv
 rtl/eul_srt_final.sv
 rtl/eul_srt.sv
 // eul_trk
+rtl/eul_trk_vtx.sv
 rtl/eul_trk.sv
 // eul_gdl
 rtl/eul_gdl_pkg.sv

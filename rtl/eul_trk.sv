@@ -5,10 +5,7 @@ module eul_trk
 (
     input  logic               clk_i,
     input  logic               rst_ni,
-    // verilator lint_off UNUSEDSIGNAL
-    // only the track lanes of the row are used here
     input  lnk_row_t           lnk_row_i,
-    // verilator lint_on UNUSEDSIGNAL
     input  eg_list_t           eg_list_i,
     input  trk_cfg_t     [1:0] cfg_i,
     output eg_cat_list_t       eg_cat_o
@@ -30,7 +27,6 @@ module eul_trk
   localparam int unsigned IsoSumDelay = 11;
   localparam int unsigned Latency = TEgCat - TEgSorted;
 
-  localparam int unsigned ZSumW = TrkPtW + $clog2(NumTracks);
   localparam int unsigned RowSumW = TrkPtW + $clog2(NumTrkLanes);
   localparam int unsigned IsoSumW = 15;
   localparam int unsigned IsoW = ProdW + 2;
@@ -39,7 +35,6 @@ module eul_trk
   typedef logic [SlotW-1:0] slot_t;
   typedef logic [StoreAddrW-1:0] store_addr_t;
   typedef logic [ZBinW-1:0] zbin_t;
-  typedef logic [ZSumW-1:0] zsum_t;
   typedef logic [IsoSumW-1:0] iso_sum_t;
   typedef logic [IsoW-1:0] iso_margin_t;
 
@@ -58,10 +53,6 @@ module eul_trk
 
   if (Latency != 16) begin : g_latency_check
     $error("track pipeline is built for 16 cycles");
-  end
-
-  if (NumZBins != 32) begin : g_zbin_check
-    $error("vertex search is built for 32 z bins");
   end
 
   // the isolation sum of row 9 is complete IsoSumDelay cycles after the list
@@ -120,9 +111,8 @@ module eul_trk
   store_addr_t store_raddr;
   logic [StoreW-1:0] store_rdata;
   // verilator lint_off UNUSEDSIGNAL
-  // the charge plays no part, and the vertex needs neither eta nor phi
+  // the charge plays no part
   track_t [NumTrkLanes-1:0] rd_trk;
-  track_t [NumTrkLanes-1:0] row_trk;
   // verilator lint_on UNUSEDSIGNAL
 
   assign store_we = lnk_row_i.hdr.valid;
@@ -144,175 +134,6 @@ module eul_trk
 
   assign rslot = (wslot_q >= slot_t'(XingLag)) ? wslot_q - slot_t'(XingLag)
                                                : wslot_q + slot_t'(StoreSlots - XingLag);
-
-  // vertex histogram inputs, one row of the arriving crossing
-  logic zrow_first_q;
-  logic zrow_last_q;
-  slot_t zrow_slot_q;
-  zbin_t [NumTrkLanes-1:0] zrow_bin_q;
-  logic [NumTrkLanes-1:0][TrkPtW-1:0] zrow_weight_q;
-  logic [TrkPtW-1:0] row_pt_max;
-  logic [TrkQualW-1:0] row_qmin;
-
-  assign row_trk = lnk_row_i.trk;
-  assign row_pt_max = cfg_i[lnk_row_i.hdr.tag.bank].vtx_pt_max;
-  assign row_qmin = cfg_i[lnk_row_i.hdr.tag.bank].vtx_qmin;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zrow_first_q <= 1'b0;
-      zrow_last_q  <= 1'b0;
-    end else begin
-      zrow_first_q <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(0);
-      zrow_last_q  <= lnk_row_i.hdr.valid && lnk_row_i.hdr.row == row_t'(FrameWords - 1);
-    end
-  end
-
-  // an idle row weighs nothing, so the window sums need no enable
-  always_ff @(posedge clk_i) begin
-    zrow_slot_q <= wslot_q;
-    for (int i = 0; i < NumTrkLanes; i++) begin
-      logic [TrkPtW-1:0] pt;
-      pt = code_to_et(row_trk[i].pt_code);
-      zrow_bin_q[i] <= z_bin(row_trk[i].z0);
-      if (lnk_row_i.hdr.valid && row_trk[i].valid && row_trk[i].quality >= row_qmin) begin
-        zrow_weight_q[i] <= (pt > row_pt_max) ? row_pt_max : pt;
-      end else begin
-        zrow_weight_q[i] <= '0;
-      end
-    end
-  end
-
-  // Window sums over bins m-1, m and m+1. Each pair of lanes is added once and
-  // the pair sum or one of its weights is selected per window, which halves the
-  // adder behind every window.
-  zsum_t [NumZBins-1:0] zwin_q;
-  zsum_t [NumZBins-1:0] zrow_sum;
-  logic zwin_done_q;
-  slot_t zwin_slot_q;
-
-  logic [NumTrkLanes/2-1:0][TrkPtW:0] zpair_sum;
-
-  always_comb begin
-    for (int p = 0; p < NumTrkLanes / 2; p++) begin
-      zpair_sum[p] = {1'b0, zrow_weight_q[2*p]} + {1'b0, zrow_weight_q[2*p+1]};
-    end
-    for (int m = 0; m < NumZBins; m++) begin
-      zrow_sum[m] = '0;
-      for (int p = 0; p < NumTrkLanes / 2; p++) begin
-        logic [1:0] near;
-        logic [TrkPtW:0] term;
-        for (int k = 0; k < 2; k++) begin
-          near[k] = {1'b0, zrow_bin_q[2*p+k]} + 6'd1 >= 6'(m) &&
-              {1'b0, zrow_bin_q[2*p+k]} <= 6'(m + 1);
-        end
-        case (near)
-          2'b01:   term = {1'b0, zrow_weight_q[2*p]};
-          2'b10:   term = {1'b0, zrow_weight_q[2*p+1]};
-          2'b11:   term = zpair_sum[p];
-          default: term = '0;
-        endcase
-        zrow_sum[m] += zsum_t'(term);
-      end
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    for (int m = 0; m < NumZBins; m++) begin
-      zwin_q[m] <= (zrow_first_q ? '0 : zwin_q[m]) + zrow_sum[m];
-    end
-    zwin_slot_q <= zrow_slot_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      zwin_done_q <= 1'b0;
-    end else begin
-      zwin_done_q <= zrow_last_q;
-    end
-  end
-
-  // largest window sum, the lower bin wins a tie
-  zsum_t [7:0] peak1_q;
-  logic [7:0][1:0] peak1_idx_q;
-  zsum_t [1:0] peak2_q;
-  logic [1:0][3:0] peak2_idx_q;
-  logic peak1_valid_q;
-  logic peak2_valid_q;
-  slot_t peak1_slot_q;
-  slot_t peak2_slot_q;
-
-  always_ff @(posedge clk_i) begin
-    for (int g = 0; g < 8; g++) begin
-      zsum_t lo_val;
-      zsum_t hi_val;
-      logic  lo_idx;
-      logic  hi_idx;
-      lo_idx = zwin_q[4*g+1] > zwin_q[4*g];
-      lo_val = lo_idx ? zwin_q[4*g+1] : zwin_q[4*g];
-      hi_idx = zwin_q[4*g+3] > zwin_q[4*g+2];
-      hi_val = hi_idx ? zwin_q[4*g+3] : zwin_q[4*g+2];
-      if (hi_val > lo_val) begin
-        peak1_q[g] <= hi_val;
-        peak1_idx_q[g] <= {1'b1, hi_idx};
-      end else begin
-        peak1_q[g] <= lo_val;
-        peak1_idx_q[g] <= {1'b0, lo_idx};
-      end
-    end
-    for (int h = 0; h < 2; h++) begin
-      zsum_t lo_val;
-      zsum_t hi_val;
-      logic [2:0] lo_idx;
-      logic [2:0] hi_idx;
-      lo_idx = (peak1_q[4*h+1] > peak1_q[4*h]) ? {1'b1, peak1_idx_q[4*h+1]}
-                                                 : {1'b0, peak1_idx_q[4*h]};
-      lo_val = lo_idx[2] ? peak1_q[4*h+1] : peak1_q[4*h];
-      hi_idx = (peak1_q[4*h+3] > peak1_q[4*h+2]) ? {1'b1, peak1_idx_q[4*h+3]}
-                                                   : {1'b0, peak1_idx_q[4*h+2]};
-      hi_val = hi_idx[2] ? peak1_q[4*h+3] : peak1_q[4*h+2];
-      if (hi_val > lo_val) begin
-        peak2_q[h] <= hi_val;
-        peak2_idx_q[h] <= {1'b1, hi_idx};
-      end else begin
-        peak2_q[h] <= lo_val;
-        peak2_idx_q[h] <= {1'b0, lo_idx};
-      end
-    end
-    peak1_slot_q <= zwin_slot_q;
-    peak2_slot_q <= peak1_slot_q;
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      peak1_valid_q <= 1'b0;
-      peak2_valid_q <= 1'b0;
-    end else begin
-      peak1_valid_q <= zwin_done_q;
-      peak2_valid_q <= peak1_valid_q;
-    end
-  end
-
-  // vertex ring, one entry per store slot
-  vtx_t [StoreSlots-1:0] vtx_ring_q;
-  vtx_t vtx_wdata;
-  logic vtx_we;
-
-  always_comb begin
-    logic upper;
-    upper = peak2_q[1] > peak2_q[0];
-    vtx_wdata.found = upper | (peak2_q[0] != '0);
-    vtx_wdata.bin = vtx_wdata.found ? (upper ? {1'b1, peak2_idx_q[1]} : {1'b0, peak2_idx_q[0]})
-                                    : '0;
-  end
-
-  assign vtx_we = peak2_valid_q;
-
-  always_ff @(posedge clk_i) begin
-    if (vtx_we) begin
-      vtx_ring_q[peak2_slot_q] <= vtx_wdata;
-    end
-  end
 
   // replay, row 0 is read in the cycle the list arrives
   logic rd_run_q;
@@ -353,6 +174,23 @@ module eul_trk
 
   assign rd_trk = store_rdata;
 
+  // vertex of each stored crossing, read with the list
+  vtx_t vtx;
+
+  eul_trk_vtx #(
+      .Slots(StoreSlots)
+  ) u_vtx (
+      .clk_i     (clk_i),
+      .rst_ni    (rst_ni),
+      .lnk_row_i (lnk_row_i),
+      .cfg_i     (cfg_i),
+      .row_slot_i(wslot_q),
+      .rd_i      (eg_list_i.valid),
+      .rd_slot_i (rslot),
+      .rd_tag_i  (eg_list_i.tag),
+      .vtx_o     (vtx)
+  );
+
   // settings of the crossing being replayed
   window_t [NumEgSorted-1:0] win_q;
   window_t [NumEgSorted-1:0] iso_win_q;
@@ -363,7 +201,6 @@ module eul_trk
   zbin_t vtx_dz_q;
   logic assoc_match_q;
   logic assoc_iso_q;
-  vtx_t vtx_q;
   // verilator lint_off UNUSEDSIGNAL
   // the vertex fields are taken from the row bank
   trk_cfg_t cfg_sel;
@@ -388,7 +225,6 @@ module eul_trk
       vtx_dz_q <= cfg_sel.vtx_dz;
       assoc_match_q <= cfg_sel.assoc_match;
       assoc_iso_q <= cfg_sel.assoc_iso;
-      vtx_q <= vtx_ring_q[rslot];
     end
   end
 
@@ -431,8 +267,8 @@ module eul_trk
       logic  match_ok;
       logic  iso_ok;
       bin = z_bin(rd_trk[i].z0);
-      distance = (bin >= vtx_q.bin) ? bin - vtx_q.bin : vtx_q.bin - bin;
-      assoc[i] = vtx_q.found & (distance <= vtx_dz_q);
+      distance = (bin >= vtx.bin) ? bin - vtx.bin : vtx.bin - bin;
+      assoc[i] = vtx.found & (distance <= vtx_dz_q);
       match_ok = rd_trk[i].valid & (rd_trk[i].quality >= qmin_q);
       iso_ok = rd_trk[i].valid & (rd_trk[i].quality >= iso_qmin_q);
       for (int j = 0; j < NumEgSorted; j++) begin
@@ -581,7 +417,7 @@ module eul_trk
     if (vld_q[HoldDelay-1]) begin
       hold_q <= eg_list_i.eg;
       hold_tag_q <= eg_list_i.tag;
-      hold_vtx_q <= vtx_q;
+      hold_vtx_q <= vtx;
       hold_ratio_lo_q <= ratio_lo_q;
       hold_ratio_hi_q <= ratio_hi_q;
       hold_iso_frac_q <= iso_frac_q;
@@ -679,41 +515,5 @@ module eul_trk
   `EUL_ASSERT(ReplayRows, vld_q[0] |-> row_vld_q && row_q == row_t'(0))
   `EUL_ASSERT(ListHeld, |vld_q[HoldDelay-1:0] |-> $stable(eg_list_i.eg) && $stable(eg_list_i.tag))
   `EUL_ASSERT(IsoSumStart, vld_q[1] |-> w_vld_q && w_first_q)
-
-`ifndef SYNTHESIS
-  // tag of the rows behind each ring entry, and whether it has been written since it was read
-  tag_t zrow_tag_q;
-  tag_t zwin_tag_q;
-  tag_t peak1_tag_q;
-  tag_t peak2_tag_q;
-  tag_t [StoreSlots-1:0] vtx_tag_q;
-  logic [StoreSlots-1:0] vtx_fresh_q;
-
-  always_ff @(posedge clk_i) begin
-    zrow_tag_q  <= lnk_row_i.hdr.tag;
-    zwin_tag_q  <= zrow_tag_q;
-    peak1_tag_q <= zwin_tag_q;
-    peak2_tag_q <= peak1_tag_q;
-    if (vtx_we) begin
-      vtx_tag_q[peak2_slot_q] <= peak2_tag_q;
-    end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      vtx_fresh_q <= '0;
-    end else begin
-      if (eg_list_i.valid) begin
-        vtx_fresh_q[rslot] <= 1'b0;
-      end
-      if (vtx_we) begin
-        vtx_fresh_q[peak2_slot_q] <= 1'b1;
-      end
-    end
-  end
-
-  `EUL_ASSERT(VtxWrittenBeforeRead, eg_list_i.valid |-> vtx_fresh_q[rslot])
-  `EUL_ASSERT(VtxTagMatch, eg_list_i.valid |-> vtx_tag_q[rslot] == eg_list_i.tag)
-`endif
 
 endmodule
