@@ -220,6 +220,10 @@ package eul_pkg;
     logic [ZBinW-1:0] bin;
   } vtx_t;
 
+  function automatic logic [ZBinW-1:0] z_bin(logic [ZBinW-1:0] z0);
+    return z0 + ZBinW'(NumZBins / 2);
+  endfunction
+
   typedef struct packed {
     logic valid;
     logic [3:0] eta;

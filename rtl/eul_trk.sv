@@ -69,10 +69,6 @@ module eul_trk
     return (b > a) ? b : a;
   endfunction
 
-  function automatic zbin_t z_bin(logic [ZBinW-1:0] z0);
-    return z0 + zbin_t'(NumZBins / 2);
-  endfunction
-
   function automatic window_t make_window(logic [4:0] ring, logic [5:0] col, logic [EtaQW-1:0] deta,
                                           logic [PhiQW-1:0] dphi);
     window_t win;

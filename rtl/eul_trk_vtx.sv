@@ -36,10 +36,6 @@ module eul_trk_vtx
     $error("vertex search is built for 32 z bins");
   end
 
-  function automatic zbin_t z_bin(logic [ZBinW-1:0] z0);
-    return z0 + zbin_t'(NumZBins / 2);
-  endfunction
-
   // the lower bin wins a tie
   function automatic peak_t peak_max(peak_t lower, peak_t upper);
     return (upper.sum > lower.sum) ? upper : lower;
