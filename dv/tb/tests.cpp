@@ -1146,6 +1146,7 @@ void test_spy_resync(Env& env);
 void test_spy_swap(Env& env);
 void test_spy_reset(Env& env);
 void test_spy_disarm(Env& env);
+void test_csr_map(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1209,6 +1210,7 @@ const std::vector<TestCase>& tests() {
       {"spy_swap", test_spy_swap},
       {"spy_reset", test_spy_reset},
       {"spy_disarm", test_spy_disarm},
+      {"csr_map", test_csr_map},
   };
   return list;
 }
