@@ -1147,6 +1147,7 @@ void test_spy_swap(Env& env);
 void test_spy_reset(Env& env);
 void test_spy_disarm(Env& env);
 void test_csr_map(Env& env);
+void test_spy_run(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1211,6 +1212,7 @@ const std::vector<TestCase>& tests() {
       {"spy_reset", test_spy_reset},
       {"spy_disarm", test_spy_disarm},
       {"csr_map", test_csr_map},
+      {"spy_run", test_spy_run},
   };
   return list;
 }
