@@ -333,8 +333,9 @@ void test_spy_run(Env& env) {
     // the plan: start number, and where the disarm completes
     uint16_t start = static_cast<uint16_t>(g.uniform(c.stop == Stop::armed_in_orbit ? 3 : 0, period - 1));
     int k = c.stop == Stop::in_run ? static_cast<int>(g.uniform(0, static_cast<unsigned>(c.count - 1))) : 0;
-    int phase = static_cast<int>(g.uniform(0, 9));
-    if (pass == 4) phase = static_cast<int>(g.uniform(0, 2));
+    // the first disarm in a run completes three to nine cycles before its boundary, the second
+    // two cycles or less, which moves it to the next boundary below two
+    int phase = static_cast<int>(pass == 4 ? g.uniform(0, 2) : g.uniform(3, 9));
     int taken = c.stop == Stop::none ? c.count : c.stop == Stop::in_run ? (phase < 2 ? k + 1 : k) : 0;
     // refused window writes go to the row shown, taken or one of the rows filled below
     std::vector<int> untouched = bench.slot_rows(taken);
