@@ -156,4 +156,7 @@ module eul_srt
                             && (out_tag_o == $past(in_tag_i, OutCycle)))
   /* verilator lint_on TICKCOUNT */
 
+  // eul_bdt and eul_gdl_pair read the list after its valid, up to the next list
+  `EUL_ASSERT(OutHeld, !out_valid_o |-> $stable(out_tag_o) && $stable(out_item_o))
+
 endmodule
