@@ -41,7 +41,7 @@ module eul_daq
   // the last word of a record may be partly used, and its other beats are never sent
   localparam logic [BeatIdxW-1:0] EndBeat = BeatIdxW'((Beats - 1) % BeatsPerWord);
   localparam int unsigned SumsWord = 5;
-  localparam int unsigned ScoreBeat = 28;
+  localparam int unsigned ScoreBeat = RecordBeats - 1;
 
   // lane errors wait from TLaneErr to TVector, and the decision comes
   // L1aLatency - TVector cycles after the vector
@@ -57,9 +57,6 @@ module eul_daq
   end
   if (RecordWords < ImageWords && Beats % BeatsPerWord != 0) begin : gen_bad_short
     $error("eul_daq: a shortened record must end with the whole sums word");
-  end
-  if (ScoreBeat != RecordBeats - 1) begin : gen_bad_score
-    $error("eul_daq: the score is the last beat of the record");
   end
   if (Records < 2 || Records > 8 || (Records & (Records - 1)) != 0) begin : gen_bad_records
     $error("eul_daq: Records must be a power of two from 2 to 8");
