@@ -38,6 +38,7 @@ rtl/eul_trk.sv
 rtl/eul_gdl_pkg.sv
 rtl/eul_gdl_trig_pkg.sv
 rtl/eul_gdl_tbl.sv
+rtl/eul_gdl_word.sv
 rtl/eul_gdl_pair.sv
 rtl/eul_gdl_eng.sv
 rtl/eul_gdl_algo.sv

@@ -245,13 +245,16 @@ module eul_bdt
   assign rd_bank  = eg_head_q.tag.bank;
 
   // word access decode, the request is held by eul_csr until it is answered
+  // node words with n = 15 have no select, so they read 0 and keep the row on a write
+  localparam int unsigned LaneWords = TreeNodes + TreeLeaves;
+  localparam int unsigned AccWords = TreeLanes * LaneWords;
+
   logic [2:0] acc_page;
   logic acc_leaf;
   logic acc_lane;
   logic [LeafIdxW-1:0] acc_index;
   logic [TblRowIdxW-1:0] acc_row;
-  logic [TreeLanes-1:0][TreeNodes-1:0] node_sel_q;
-  logic [TreeLanes-1:0][TreeLeaves-1:0] leaf_sel_q;
+  logic [AccWords-1:0] acc_sel;
 
   assign acc_page  = tbl_req_i.addr[TblAddrW-1:TblAddrW-3];
   assign acc_leaf  = (acc_page == LeafPage);
@@ -259,47 +262,49 @@ module eul_bdt
   assign acc_index = tbl_req_i.addr[LeafIdxW-1:0];
   assign acc_row   = tbl_req_i.addr[LeafIdxW+1+:TblRowIdxW];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      node_sel_q <= '0;
-      leaf_sel_q <= '0;
-    end else begin
-      for (int l = 0; l < TreeLanes; l++) begin
-        for (int n = 0; n < TreeNodes; n++) begin
-          node_sel_q[l][n] <= tbl_req_i.req && !acc_leaf && (acc_lane == 1'(l)) &&
-              (acc_index == LeafIdxW'(n));
-        end
-        for (int k = 0; k < TreeLeaves; k++) begin
-          leaf_sel_q[l][k] <= tbl_req_i.req && acc_leaf && (acc_lane == 1'(l)) &&
-              (acc_index == LeafIdxW'(k));
-        end
+  always_comb begin
+    for (int l = 0; l < TreeLanes; l++) begin
+      for (int n = 0; n < TreeNodes; n++) begin
+        acc_sel[LaneWords*l+n] = !acc_leaf && (acc_lane == 1'(l)) && (acc_index == LeafIdxW'(n));
+      end
+      for (int k = 0; k < TreeLeaves; k++) begin
+        acc_sel[LaneWords*l+TreeNodes+k] = acc_leaf && (acc_lane == 1'(l)) &&
+            (acc_index == LeafIdxW'(k));
       end
     end
   end
 
-  // node words with n = 15 have no select, so they read 0 and keep the row on a write.
-  // The write data reaches the word slots unregistered, which is safe because eul_csr
-  // holds it from the request until the answer.
-  tbl_row_t acc_tbl_row;
-  tbl_row_t acc_wrow;
-  logic [31:0] acc_rdata;
-  logic acc_valid;
-
-  always_comb begin
-    acc_rdata = '0;
-    acc_wrow  = acc_tbl_row;
+  // words of a row, the nodes of a lane ahead of its leaves
+  function automatic logic [AccWords-1:0][31:0] row_words(tbl_row_t row);
+    logic [AccWords-1:0][31:0] words;
     for (int l = 0; l < TreeLanes; l++) begin
       for (int n = 0; n < TreeNodes; n++) begin
-        if (node_sel_q[l][n]) begin
-          acc_rdata |= 32'(acc_tbl_row[l].node[n]);
-          acc_wrow[l].node[n] = tbl_req_i.wdata[NodeW-1:0];
-        end
+        words[LaneWords*l+n] = 32'(row[l].node[n]);
       end
       for (int k = 0; k < TreeLeaves; k++) begin
-        if (leaf_sel_q[l][k]) begin
-          acc_rdata |= 32'(acc_tbl_row[l].leaf[k]);
-          acc_wrow[l].leaf[k] = tbl_req_i.wdata[LeafW-1:0];
-        end
+        words[LaneWords*l+TreeNodes+k] = 32'(row[l].leaf[k]);
+      end
+    end
+    return words;
+  endfunction
+
+  localparam logic [AccWords-1:0][31:0] AccStored = row_words('1);
+
+  tbl_row_t acc_tbl_row;
+  tbl_row_t acc_wrow;
+  logic [AccWords-1:0][31:0] acc_words;
+  logic [AccWords-1:0][31:0] acc_wwords;
+  logic acc_valid;
+
+  assign acc_words = row_words(acc_tbl_row);
+
+  always_comb begin
+    for (int l = 0; l < TreeLanes; l++) begin
+      for (int n = 0; n < TreeNodes; n++) begin
+        acc_wrow[l].node[n] = acc_wwords[LaneWords*l+n][NodeW-1:0];
+      end
+      for (int k = 0; k < TreeLeaves; k++) begin
+        acc_wrow[l].leaf[k] = acc_wwords[LaneWords*l+TreeNodes+k][LeafW-1:0];
       end
     end
   end
@@ -332,25 +337,22 @@ module eul_bdt
       .clear_done_o(clear_done_o)
   );
 
-  // answer one cycle after the row arrives
-  logic acc_ack_q;
-  logic [31:0] acc_rdata_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_ack_q   <= 1'b0;
-      acc_rdata_q <= '0;
-    end else begin
-      acc_ack_q   <= acc_valid;
-      acc_rdata_q <= '0;
-      if (acc_valid && !tbl_req_i.we) begin
-        acc_rdata_q <= acc_rdata;
-      end
-    end
-  end
-
-  assign tbl_rsp_o.ack   = acc_ack_q;
-  assign tbl_rsp_o.rdata = acc_rdata_q;
+  eul_gdl_word #(
+      .Words (AccWords),
+      .Stored(AccStored)
+  ) u_word (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (tbl_req_i.req),
+      .sel_i      (acc_sel),
+      .we_i       (tbl_req_i.we),
+      .wdata_i    (tbl_req_i.wdata),
+      .row_valid_i(acc_valid),
+      .row_i      (acc_words),
+      .wrow_o     (acc_wwords),
+      .ack_o      (tbl_rsp_o.ack),
+      .rdata_o    (tbl_rsp_o.rdata)
+  );
 
   // table words, the leaves are kept one more cycle for the decisions
   logic word_valid_q;
@@ -529,7 +531,6 @@ module eul_bdt
 
   // word accesses
   `EUL_ASSERT(AccessPage, tbl_req_i.req |-> acc_page == NodePage || acc_page == LeafPage)
-  `EUL_ASSERT(AccessOneWord, $onehot0({node_sel_q, leaf_sel_q}))
   `EUL_ASSERT(CopyDoneOnce, copy_done_o |=> !copy_done_o)
 
 endmodule

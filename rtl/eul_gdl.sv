@@ -181,36 +181,32 @@ module eul_gdl
   end
 
   // table access decode, the request is held by eul_csr until it is answered
+  // words 6 and 7 of a condition have no select, so they read 0 and keep the row on a write
+  localparam int unsigned CondSlots = NumEngines * CondWords;
+  localparam int unsigned AccWords = CondSlots + AlgosPerRow * AlgoWords;
+
   logic acc_algo;
   logic [TblRowIdxW-1:0] acc_row;
-  logic [NumEngines-1:0][CondWords-1:0] cond_sel_q;
-  logic [AlgosPerRow-1:0][AlgoWords-1:0] algo_sel_q;
+  logic [AccWords-1:0] acc_sel;
 
   assign acc_algo = tbl_req_i.addr[10];
   assign acc_row  = acc_algo ? tbl_req_i.addr[7:5] : tbl_req_i.addr[5:3];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      cond_sel_q <= '0;
-      algo_sel_q <= '0;
-    end else begin
-      for (int e = 0; e < NumBuiltEngines; e++) begin
-        for (int j = 0; j < CondWords; j++) begin
-          cond_sel_q[e][j] <= tbl_req_i.req && !acc_algo && (tbl_req_i.addr[9:6] == 4'(e)) &&
-              (tbl_req_i.addr[2:0] == CondWordIdxW'(j));
-        end
-      end
+  always_comb begin
+    acc_sel = '0;
 
-      // words of engines not built are neither read nor written
-      for (int e = NumBuiltEngines; e < NumEngines; e++) begin
-        cond_sel_q[e] <= '0;
+    // words of engines not built are neither read nor written
+    for (int e = 0; e < NumBuiltEngines; e++) begin
+      for (int j = 0; j < CondWords; j++) begin
+        acc_sel[CondWords*e+j] = !acc_algo && (tbl_req_i.addr[9:6] == 4'(e)) &&
+            (tbl_req_i.addr[2:0] == CondWordIdxW'(j));
       end
+    end
 
-      for (int a = 0; a < AlgosPerRow; a++) begin
-        for (int j = 0; j < AlgoWords; j++) begin
-          algo_sel_q[a][j] <= tbl_req_i.req && acc_algo && (tbl_req_i.addr[4:2] == 3'(a)) &&
-              (tbl_req_i.addr[1:0] == AlgoWordIdxW'(j));
-        end
+    for (int a = 0; a < AlgosPerRow; a++) begin
+      for (int j = 0; j < AlgoWords; j++) begin
+        acc_sel[CondSlots+AlgoWords*a+j] = acc_algo && (tbl_req_i.addr[4:2] == 3'(a)) &&
+            (tbl_req_i.addr[1:0] == AlgoWordIdxW'(j));
       end
     end
   end
@@ -224,32 +220,11 @@ module eul_gdl
   logic cond_acc_valid;
   logic [CondRowW-1:0] cond_acc_row;
   cond_store_t [NumEngines-1:0] cond_wrow;
-  logic [31:0] cond_rdata;
   logic cond_copy_done;
   logic cond_clear_done;
 
   assign cond_rd_en  = run_q && (phase_q < PhaseW'(TblRows));
   assign cond_rd_req = run_next && (phase_next < PhaseW'(TblRows));
-
-  // words 6 and 7 of a condition have no select, so they read 0 and keep the row on a write.
-  // The write data reaches 96 word slots unregistered, which is safe because eul_csr holds
-  // it from the request until the answer, at least three cycles before the row is written.
-  always_comb begin
-    cond_rdata = '0;
-    for (int e = 0; e < NumEngines; e++) begin
-      logic [CondWords-1:0][31:0] words;
-      logic [CondWords-1:0][31:0] merged;
-      words  = cond_unpack(cond_acc_row[CondStoreW*e+:CondStoreW]);
-      merged = words;
-      for (int j = 0; j < CondWords; j++) begin
-        if (cond_sel_q[e][j]) begin
-          cond_rdata |= words[j];
-          merged[j] = tbl_req_i.wdata;
-        end
-      end
-      cond_wrow[e] = cond_pack(merged);
-    end
-  end
 
   eul_gdl_tbl #(
       .Width(CondRowW)
@@ -286,7 +261,6 @@ module eul_gdl
   logic algo_acc_valid;
   logic [AlgoRowW-1:0] algo_acc_row;
   algo_store_t [AlgosPerRow-1:0] algo_wrow;
-  logic [31:0] algo_rdata;
   logic algo_copy_done;
   logic algo_clear_done;
 
@@ -295,23 +269,6 @@ module eul_gdl
   assign algo_phase_next = phase_next - PhaseW'(AlgoRowLag);
   assign algo_rd_req = run_next && (phase_next >= PhaseW'(AlgoRowLag)) &&
                        (algo_phase_next < PhaseW'(TblRows));
-
-  always_comb begin
-    algo_rdata = '0;
-    for (int a = 0; a < AlgosPerRow; a++) begin
-      logic [AlgoWords-1:0][31:0] words;
-      logic [AlgoWords-1:0][31:0] merged;
-      words  = algo_unpack(algo_acc_row[AlgoStoreW*a+:AlgoStoreW]);
-      merged = words;
-      for (int j = 0; j < AlgoWords; j++) begin
-        if (algo_sel_q[a][j]) begin
-          algo_rdata |= words[j];
-          merged[j] = tbl_req_i.wdata;
-        end
-      end
-      algo_wrow[a] = algo_pack(merged);
-    end
-  end
 
   eul_gdl_tbl #(
       .Width(AlgoRowW)
@@ -336,25 +293,51 @@ module eul_gdl
       .clear_done_o(algo_clear_done)
   );
 
-  // answer one cycle after the row arrives
-  logic acc_ack_q;
-  logic [31:0] acc_rdata_q;
+  // word access of both tables, one table answers at a time
+  function automatic logic [AccWords-1:0][31:0] row_words(logic [CondRowW-1:0] cond,
+                                                          logic [AlgoRowW-1:0] algo);
+    logic [AccWords-1:0][31:0] words;
+    for (int e = 0; e < NumEngines; e++) begin
+      words[CondWords*e+:CondWords] = cond_unpack(cond[CondStoreW*e+:CondStoreW]);
+    end
+    for (int a = 0; a < AlgosPerRow; a++) begin
+      words[CondSlots+AlgoWords*a+:AlgoWords] = algo_unpack(algo[AlgoStoreW*a+:AlgoStoreW]);
+    end
+    return words;
+  endfunction
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_ack_q   <= 1'b0;
-      acc_rdata_q <= '0;
-    end else begin
-      acc_ack_q   <= cond_acc_valid || algo_acc_valid;
-      acc_rdata_q <= '0;
-      if ((cond_acc_valid || algo_acc_valid) && !tbl_req_i.we) begin
-        acc_rdata_q <= cond_acc_valid ? cond_rdata : algo_rdata;
-      end
+  localparam logic [AccWords-1:0][31:0] AccStored = row_words('1, '1);
+
+  logic [AccWords-1:0][31:0] acc_words;
+  logic [AccWords-1:0][31:0] acc_wwords;
+
+  assign acc_words = row_words(cond_acc_row, algo_acc_row);
+
+  always_comb begin
+    for (int e = 0; e < NumEngines; e++) begin
+      cond_wrow[e] = cond_pack(acc_wwords[CondWords*e+:CondWords]);
+    end
+    for (int a = 0; a < AlgosPerRow; a++) begin
+      algo_wrow[a] = algo_pack(acc_wwords[CondSlots+AlgoWords*a+:AlgoWords]);
     end
   end
 
-  assign tbl_rsp_o.ack   = acc_ack_q;
-  assign tbl_rsp_o.rdata = acc_rdata_q;
+  eul_gdl_word #(
+      .Words (AccWords),
+      .Stored(AccStored)
+  ) u_word (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (tbl_req_i.req),
+      .sel_i      (acc_sel),
+      .we_i       (tbl_req_i.we),
+      .wdata_i    (tbl_req_i.wdata),
+      .row_valid_i(cond_acc_valid || algo_acc_valid),
+      .row_i      (acc_words),
+      .wrow_o     (acc_wwords),
+      .ack_o      (tbl_rsp_o.ack),
+      .rdata_o    (tbl_rsp_o.rdata)
+  );
 
   // copy and clear status
   logic cond_copied_q;

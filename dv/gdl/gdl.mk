@@ -1,7 +1,7 @@
 GDL_BUILD := build/gdl
 GDL_SEED ?= 1
 GDL_RTL := rtl/eul_pkg.sv rtl/eul_ram_1r1w.sv rtl/eul_gdl_pkg.sv rtl/eul_gdl_trig_pkg.sv \
-  rtl/eul_gdl_tbl.sv rtl/eul_gdl_pair.sv rtl/eul_gdl_eng.sv rtl/eul_gdl_algo.sv rtl/eul_gdl.sv
+  rtl/eul_gdl_tbl.sv rtl/eul_gdl_word.sv rtl/eul_gdl_pair.sv rtl/eul_gdl_eng.sv rtl/eul_gdl_algo.sv rtl/eul_gdl.sv
 
 $(GDL_BUILD)/Vtb_gdl: $(GDL_RTL) rtl/eul_assert.svh rtl/eul_lint.vlt dv/gdl/tb_gdl.sv dv/gdl/gdl.mk
 	@mkdir -p $(GDL_BUILD)

@@ -7,7 +7,7 @@ depth 2
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS eul_pkg.sv eul_gdl_pkg.sv eul_ram_1r1w.sv eul_gdl_tbl.sv eul_bdt.sv eul_bdt_gate.sv bdt_equiv.sv --top bdt_equiv
+read_slang -DSYNTHESIS eul_pkg.sv eul_gdl_pkg.sv eul_ram_1r1w.sv eul_gdl_tbl.sv eul_gdl_word.sv eul_bdt.sv eul_bdt_gate.sv bdt_equiv.sv --top bdt_equiv
 prep -top bdt_equiv
 memory_map
 opt -fast
@@ -18,5 +18,6 @@ rtl/eul_pkg.sv
 rtl/eul_gdl_pkg.sv
 rtl/eul_ram_1r1w.sv
 rtl/eul_gdl_tbl.sv
+rtl/eul_gdl_word.sv
 rtl/eul_bdt.sv
 dv/mutants/bdt_equiv.sv
