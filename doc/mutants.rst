@@ -296,20 +296,28 @@ of ``make mutants``.
 ``dv/mutants/bdt_equiv.sv`` puts ``eul_bdt`` and its mutated copy side by
 side in the same way, with a reset in the first cycle, and assumes one rule
 of its input: the sorted e/gamma list keeps its tag from one valid to the
-next, as the output register of the sorter does. It does not compare the
+next. This rule is not proved. It is the assertion ``OutHeld`` of
+``eul_srt``, which checks in every simulation, at the top level and in the
+sorter testbench in all four list shapes, that a sorted list and its tag
+change only in the cycle of its valid. The harness does not compare the
 two copies' ports. It proves, by 1-step induction with Yices
 (``bdt_equiv.sby``), that the row-read phase of the two copies is equal,
-that from the cycle after each list on both copies hold the list's tag in
-``eg_head_q``, and that every table read request carries the same bank in
-both. ``eg_head_q`` has no other reader than that bank (apart from
-simulation assertions), and the table takes the bank only with a read
+that while the rows of a list are read the gold copy holds the list's bank
+in ``rd_bank_q``, that from the second cycle after each list both copies
+hold the same bank there, and that every table read request carries the
+same bank in both. ``rd_bank_q`` is all that is left of the held e/gamma
+list, because ``eul_bdt`` reads the e/gamma features from the sorted list
+itself. It has no other reader than the bank of the row reads (apart from
+simulation assertions), and the table takes that bank only with a read
 request, so the rest of the two copies sees the same inputs in every cycle.
 The proof holds only for a fault that changes no line but those that write
-``eg_head_q``, which is the case of ``m44``. Before use it was run against a
-copy in which ``eg_head_q`` is never written, and it failed on the bank of
-the first row read. A first version that also compared every register and
-the ports of the two copies had not closed its induction after 15 minutes,
-and was replaced.
+``rd_bank_q``, which is the case of ``m44``. It was run by hand against the
+unmutated copy and against ``m44``, which passed, and against a copy in
+which ``rd_bank_q`` is never written, which did not pass. A bounded check of
+that copy at depth 20 failed on the bank at step 3. These runs are not part
+of ``make mutants``. A first version, on the full held list, that also
+compared every register and the ports of the two copies had not closed its
+induction after 15 minutes, and was replaced.
 
 Limits of a run
 ---------------
@@ -511,12 +519,13 @@ Every mutant that survived its first test was resolved as follows.
        reads them
 
    * - ``m44``
-     - ``eul_bdt`` takes the e/gamma list's tag into ``eg_head_q`` in every
+     - ``eul_bdt`` takes the e/gamma list's bank into ``rd_bank_q`` in every
        cycle without a valid list instead of the cycle with one
      - proved equivalent by ``bdt_equiv``, because the list holds its tag
-       until the next crossing's list, so the register holds the same tag
-       from the cycle after the list on, and it is read only as the bank of
-       the row reads from the third cycle after the list
+       until the next crossing's list (asserted by ``eul_srt``), so the
+       register holds the same bank from the second cycle after the list
+       on, and it is read only as the bank of the row reads from the third
+       cycle after the list
 
 The three new tests are in ``dv/tb/tests_mutants.cpp`` and in the
 regression list. Each passes on the unmutated design and fails on its

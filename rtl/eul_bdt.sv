@@ -41,8 +41,7 @@ module eul_bdt
   localparam int unsigned LastPhase = RowLead + TblRows - 2;
   localparam int unsigned PhaseW = $clog2(LastPhase + 1);
 
-  // lists held until the jets arrive, newest first
-  localparam int unsigned MuHold = 2;
+  // cycles to and from the jets
   localparam int unsigned EgLag = TJetSorted - TEgSorted;
   localparam int unsigned TauLag = TJetSorted - TTauSorted;
   localparam int unsigned MuLag = TJetSorted - TMuSorted;
@@ -66,9 +65,9 @@ module eul_bdt
     $error("the features are captured with the jets, which must arrive last");
   end
 
-  if (EgLag > CyclesPerXing || TauLag > CyclesPerXing ||
-      MuLag <= CyclesPerXing || MuLag > MuHold * CyclesPerXing) begin : g_hold_check
-    $error("the feature holds are built for one e/gamma, one tau and two muon lists");
+  if (EgLag >= CyclesPerXing || TauLag >= CyclesPerXing || TEgSorted < TMuSorted ||
+      TEgSorted >= TMuSorted + CyclesPerXing) begin : g_hold_check
+    $error("the e/gamma and tau lists are read with the jets and the muons with the e/gamma list");
   end
 
   if (TRowFirst <= TEgSorted || TRowFirst + TblRows - 1 > TEgSorted + CyclesPerXing)
@@ -87,11 +86,6 @@ module eul_bdt
 
   typedef logic [ListFeats-1:0][FeatW-1:0] list_feat_t;
   typedef logic [LeafW-1:0] leaf_t;
-
-  typedef struct packed {
-    logic valid;
-    tag_t tag;
-  } head_t;
 
   typedef struct packed {
     logic [FeatIdxW-1:0] feat;
@@ -160,41 +154,12 @@ module eul_bdt
     return feat;
   endfunction
 
-  // held lists
-  head_t eg_head_q;
-  head_t tau_head_q;
-  head_t [MuHold-1:0] mu_head_q;
-  list_feat_t eg_feat_q;
-  list_feat_t tau_feat_q;
-  list_feat_t [MuHold-1:0] mu_feat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eg_head_q  <= '0;
-      tau_head_q <= '0;
-      mu_head_q  <= '0;
-    end else begin
-      if (eg_list_i.valid) begin
-        eg_head_q <= '{valid: 1'b1, tag: eg_list_i.tag};
-      end
-      if (tau_i.valid) begin
-        tau_head_q <= '{valid: 1'b1, tag: tau_i.tag};
-      end
-      if (mu_i.valid) begin
-        mu_head_q <= {mu_head_q[MuHold-2:0], head_t'{valid: 1'b1, tag: mu_i.tag}};
-      end
-    end
-  end
+  // the next crossing's muons arrive before the jets, so the muons are held from the e/gamma list
+  list_feat_t mu_feat_q;
 
   always_ff @(posedge clk_i) begin
     if (eg_list_i.valid) begin
-      eg_feat_q <= eg_features(eg_list_i.eg[FeatEntries-1:0]);
-    end
-    if (tau_i.valid) begin
-      tau_feat_q <= tau_features(tau_i.tau[FeatEntries-1:0]);
-    end
-    if (mu_i.valid) begin
-      mu_feat_q <= {mu_feat_q[MuHold-2:0], mu_features(mu_i.mu[FeatEntries-1:0])};
+      mu_feat_q <= mu_features(mu_i.mu[FeatEntries-1:0]);
     end
   end
 
@@ -213,7 +178,10 @@ module eul_bdt
   always_ff @(posedge clk_i) begin
     if (jet_i.valid) begin
       feat_q <= {
-        tau_feat_q, mu_feat_q[MuHold-1], jet_features(jet_i.jet[FeatEntries-1:0]), eg_feat_q
+        tau_features(tau_i.tau[FeatEntries-1:0]),
+        mu_feat_q,
+        jet_features(jet_i.jet[FeatEntries-1:0]),
+        eg_features(eg_list_i.eg[FeatEntries-1:0])
       };
     end
   end
@@ -224,7 +192,7 @@ module eul_bdt
   logic [PhaseW-1:0] rd_phase;
   logic rd_req;
   logic [TblRowIdxW-1:0] rd_row;
-  logic rd_bank;
+  logic rd_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,7 +210,15 @@ module eul_bdt
   assign rd_phase = phase_q - PhaseW'(RowLead - 1);
   assign rd_req   = run_q && (rd_phase < PhaseW'(TblRows));
   assign rd_row   = rd_phase[TblRowIdxW-1:0];
-  assign rd_bank  = eg_head_q.tag.bank;
+
+  // the last row is read with the next e/gamma list, so the bank is held
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= 1'b0;
+    end else if (eg_list_i.valid) begin
+      rd_bank_q <= eg_list_i.tag.bank;
+    end
+  end
 
   // word access decode, the request is held by eul_csr until it is answered
   // node words with n = 15 have no select, so they read 0 and keep the row on a write
@@ -321,7 +297,7 @@ module eul_bdt
       .rst_ni      (rst_ni),
       .rd_req_i    (rd_req),
       .rd_row_i    (rd_row),
-      .rd_bank_i   (rd_bank),
+      .rd_bank_i   (rd_bank_q),
       .rd_valid_o  (tbl_valid),
       .rd_row_o    (tbl_row),
       .rd_data_o   (tbl_data),
@@ -503,11 +479,10 @@ module eul_bdt
     `EUL_ASSERT(JetSpacing, settled_q > k && jet_i.valid |-> !$past(jet_i.valid, k))
   end
 
-  // held lists belong to the crossing of the jets
-  `EUL_ASSERT(EgHeld, jet_i.valid |-> eg_head_q.valid && eg_head_q.tag == jet_i.tag)
-  `EUL_ASSERT(TauHeld, jet_i.valid |-> tau_head_q.valid && tau_head_q.tag == jet_i.tag)
-  `EUL_ASSERT(MuHeld,
-              jet_i.valid |-> mu_head_q[MuHold-1].valid && mu_head_q[MuHold-1].tag == jet_i.tag)
+  // lists read with the jets, and the muons with the e/gamma list, are of the same crossing
+  `EUL_ASSERT(EgHeld, jet_i.valid |-> eg_list_i.tag == jet_i.tag)
+  `EUL_ASSERT(TauHeld, jet_i.valid |-> tau_i.tag == jet_i.tag)
+  `EUL_ASSERT(MuHeld, eg_list_i.valid |-> mu_i.tag == eg_list_i.tag)
 
   // table reads only in the eight row slots of a crossing, in its own bank
   for (genvar r = 0; r < TblRows; r++) begin : g_read_slot
@@ -518,7 +493,7 @@ module eul_bdt
   end
   `EUL_ASSERT(ReadTimed, settled_q > 2 |-> tbl_valid == $past(rd_req, 2))
   `EUL_ASSERT(ReadRow, tbl_valid |-> tbl_row == $past(rd_row, 2))
-  `EUL_ASSERT(ReadBank, word_valid_q |-> $past(rd_bank, 3) == feat_tag_q.bank)
+  `EUL_ASSERT(ReadBank, word_valid_q |-> $past(rd_bank_q, 3) == feat_tag_q.bank)
   `EUL_ASSERT(FeaturesFirst, word_valid_q && word_row_q == '0 |-> $past(jet_i.valid, DecideLag))
   `EUL_ASSERT_ROWS(Sum, pair_valid_q, pair_row_q, feat_tag_q, TblRows)
 

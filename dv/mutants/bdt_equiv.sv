@@ -51,7 +51,7 @@ module bdt_equiv
   );
 
   // input rules: a reset first, and the e/gamma list holds its tag from one
-  // valid to the next, as the sorter's output register does
+  // valid to the next, which eul_srt asserts at its output in every simulation
   logic init_q = 1'b1;
   tag_t eg_tag_q;
 
@@ -68,7 +68,7 @@ module bdt_equiv
     end
   end
 
-  // The copies differ only where eg_head_q is written. Its one reader is the
+  // The copies differ only where rd_bank_q is written. Its one reader is the
   // bank of the row reads, which the table takes only with a read request,
   // so the rest of the two copies sees the same inputs in every cycle.
   always_comb begin
@@ -76,13 +76,13 @@ module bdt_equiv
       assert (u_gold.run_q == u_gate.run_q);
       assert (u_gold.phase_q == u_gate.phase_q);
       if (u_gold.run_q) begin
-        assert (u_gold.eg_head_q.valid && u_gold.eg_head_q.tag == eg_tag_q);
+        assert (u_gold.rd_bank_q == eg_tag_q.bank);
       end
       if (u_gold.run_q && u_gold.phase_q != '0) begin
-        assert (u_gold.eg_head_q == u_gate.eg_head_q);
+        assert (u_gold.rd_bank_q == u_gate.rd_bank_q);
       end
       if (u_gold.rd_req) begin
-        assert (u_gate.rd_req && u_gold.rd_bank == u_gate.rd_bank);
+        assert (u_gate.rd_req && u_gold.rd_bank_q == u_gate.rd_bank_q);
       end
     end
   end
