@@ -41,8 +41,7 @@ module eul_bdt
   localparam int unsigned LastPhase = RowLead + TblRows - 2;
   localparam int unsigned PhaseW = $clog2(LastPhase + 1);
 
-  // lists held until the jets arrive, newest first
-  localparam int unsigned MuHold = 2;
+  // cycles to and from the jets
   localparam int unsigned EgLag = TJetSorted - TEgSorted;
   localparam int unsigned TauLag = TJetSorted - TTauSorted;
   localparam int unsigned MuLag = TJetSorted - TMuSorted;
@@ -66,9 +65,9 @@ module eul_bdt
     $error("the features are captured with the jets, which must arrive last");
   end
 
-  if (EgLag > CyclesPerXing || TauLag > CyclesPerXing ||
-      MuLag <= CyclesPerXing || MuLag > MuHold * CyclesPerXing) begin : g_hold_check
-    $error("the feature holds are built for one e/gamma, one tau and two muon lists");
+  if (EgLag >= CyclesPerXing || TauLag >= CyclesPerXing || TEgSorted < TMuSorted ||
+      TEgSorted >= TMuSorted + CyclesPerXing) begin : g_hold_check
+    $error("the e/gamma and tau lists are read with the jets and the muons with the e/gamma list");
   end
 
   if (TRowFirst <= TEgSorted || TRowFirst + TblRows - 1 > TEgSorted + CyclesPerXing)
@@ -87,11 +86,6 @@ module eul_bdt
 
   typedef logic [ListFeats-1:0][FeatW-1:0] list_feat_t;
   typedef logic [LeafW-1:0] leaf_t;
-
-  typedef struct packed {
-    logic valid;
-    tag_t tag;
-  } head_t;
 
   typedef struct packed {
     logic [FeatIdxW-1:0] feat;
@@ -160,41 +154,12 @@ module eul_bdt
     return feat;
   endfunction
 
-  // held lists
-  head_t eg_head_q;
-  head_t tau_head_q;
-  head_t [MuHold-1:0] mu_head_q;
-  list_feat_t eg_feat_q;
-  list_feat_t tau_feat_q;
-  list_feat_t [MuHold-1:0] mu_feat_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      eg_head_q  <= '0;
-      tau_head_q <= '0;
-      mu_head_q  <= '0;
-    end else begin
-      if (eg_list_i.valid) begin
-        eg_head_q <= '{valid: 1'b1, tag: eg_list_i.tag};
-      end
-      if (tau_i.valid) begin
-        tau_head_q <= '{valid: 1'b1, tag: tau_i.tag};
-      end
-      if (mu_i.valid) begin
-        mu_head_q <= {mu_head_q[MuHold-2:0], head_t'{valid: 1'b1, tag: mu_i.tag}};
-      end
-    end
-  end
+  // the next crossing's muons arrive before the jets, so the muons are held from the e/gamma list
+  list_feat_t mu_feat_q;
 
   always_ff @(posedge clk_i) begin
     if (eg_list_i.valid) begin
-      eg_feat_q <= eg_features(eg_list_i.eg[FeatEntries-1:0]);
-    end
-    if (tau_i.valid) begin
-      tau_feat_q <= tau_features(tau_i.tau[FeatEntries-1:0]);
-    end
-    if (mu_i.valid) begin
-      mu_feat_q <= {mu_feat_q[MuHold-2:0], mu_features(mu_i.mu[FeatEntries-1:0])};
+      mu_feat_q <= mu_features(mu_i.mu[FeatEntries-1:0]);
     end
   end
 
@@ -213,7 +178,10 @@ module eul_bdt
   always_ff @(posedge clk_i) begin
     if (jet_i.valid) begin
       feat_q <= {
-        tau_feat_q, mu_feat_q[MuHold-1], jet_features(jet_i.jet[FeatEntries-1:0]), eg_feat_q
+        tau_features(tau_i.tau[FeatEntries-1:0]),
+        mu_feat_q,
+        jet_features(jet_i.jet[FeatEntries-1:0]),
+        eg_features(eg_list_i.eg[FeatEntries-1:0])
       };
     end
   end
@@ -224,7 +192,7 @@ module eul_bdt
   logic [PhaseW-1:0] rd_phase;
   logic rd_req;
   logic [TblRowIdxW-1:0] rd_row;
-  logic rd_bank;
+  logic rd_bank_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
@@ -242,16 +210,27 @@ module eul_bdt
   assign rd_phase = phase_q - PhaseW'(RowLead - 1);
   assign rd_req   = run_q && (rd_phase < PhaseW'(TblRows));
   assign rd_row   = rd_phase[TblRowIdxW-1:0];
-  assign rd_bank  = eg_head_q.tag.bank;
+
+  // the last row is read with the next e/gamma list, so the bank is held
+  always_ff @(posedge clk_i or negedge rst_ni) begin
+    if (!rst_ni) begin
+      rd_bank_q <= 1'b0;
+    end else if (eg_list_i.valid) begin
+      rd_bank_q <= eg_list_i.tag.bank;
+    end
+  end
 
   // word access decode, the request is held by eul_csr until it is answered
+  // node words with n = 15 have no select, so they read 0 and keep the row on a write
+  localparam int unsigned LaneWords = TreeNodes + TreeLeaves;
+  localparam int unsigned AccWords = TreeLanes * LaneWords;
+
   logic [2:0] acc_page;
   logic acc_leaf;
   logic acc_lane;
   logic [LeafIdxW-1:0] acc_index;
   logic [TblRowIdxW-1:0] acc_row;
-  logic [TreeLanes-1:0][TreeNodes-1:0] node_sel_q;
-  logic [TreeLanes-1:0][TreeLeaves-1:0] leaf_sel_q;
+  logic [AccWords-1:0] acc_sel;
 
   assign acc_page  = tbl_req_i.addr[TblAddrW-1:TblAddrW-3];
   assign acc_leaf  = (acc_page == LeafPage);
@@ -259,47 +238,49 @@ module eul_bdt
   assign acc_index = tbl_req_i.addr[LeafIdxW-1:0];
   assign acc_row   = tbl_req_i.addr[LeafIdxW+1+:TblRowIdxW];
 
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      node_sel_q <= '0;
-      leaf_sel_q <= '0;
-    end else begin
-      for (int l = 0; l < TreeLanes; l++) begin
-        for (int n = 0; n < TreeNodes; n++) begin
-          node_sel_q[l][n] <= tbl_req_i.req && !acc_leaf && (acc_lane == 1'(l)) &&
-              (acc_index == LeafIdxW'(n));
-        end
-        for (int k = 0; k < TreeLeaves; k++) begin
-          leaf_sel_q[l][k] <= tbl_req_i.req && acc_leaf && (acc_lane == 1'(l)) &&
-              (acc_index == LeafIdxW'(k));
-        end
+  always_comb begin
+    for (int l = 0; l < TreeLanes; l++) begin
+      for (int n = 0; n < TreeNodes; n++) begin
+        acc_sel[LaneWords*l+n] = !acc_leaf && (acc_lane == 1'(l)) && (acc_index == LeafIdxW'(n));
+      end
+      for (int k = 0; k < TreeLeaves; k++) begin
+        acc_sel[LaneWords*l+TreeNodes+k] = acc_leaf && (acc_lane == 1'(l)) &&
+            (acc_index == LeafIdxW'(k));
       end
     end
   end
 
-  // node words with n = 15 have no select, so they read 0 and keep the row on a write.
-  // The write data reaches the word slots unregistered, which is safe because eul_csr
-  // holds it from the request until the answer.
-  tbl_row_t acc_tbl_row;
-  tbl_row_t acc_wrow;
-  logic [31:0] acc_rdata;
-  logic acc_valid;
-
-  always_comb begin
-    acc_rdata = '0;
-    acc_wrow  = acc_tbl_row;
+  // words of a row, the nodes of a lane ahead of its leaves
+  function automatic logic [AccWords-1:0][31:0] row_words(tbl_row_t row);
+    logic [AccWords-1:0][31:0] words;
     for (int l = 0; l < TreeLanes; l++) begin
       for (int n = 0; n < TreeNodes; n++) begin
-        if (node_sel_q[l][n]) begin
-          acc_rdata |= 32'(acc_tbl_row[l].node[n]);
-          acc_wrow[l].node[n] = tbl_req_i.wdata[NodeW-1:0];
-        end
+        words[LaneWords*l+n] = 32'(row[l].node[n]);
       end
       for (int k = 0; k < TreeLeaves; k++) begin
-        if (leaf_sel_q[l][k]) begin
-          acc_rdata |= 32'(acc_tbl_row[l].leaf[k]);
-          acc_wrow[l].leaf[k] = tbl_req_i.wdata[LeafW-1:0];
-        end
+        words[LaneWords*l+TreeNodes+k] = 32'(row[l].leaf[k]);
+      end
+    end
+    return words;
+  endfunction
+
+  localparam logic [AccWords-1:0][31:0] AccStored = row_words('1);
+
+  tbl_row_t acc_tbl_row;
+  tbl_row_t acc_wrow;
+  logic [AccWords-1:0][31:0] acc_words;
+  logic [AccWords-1:0][31:0] acc_wwords;
+  logic acc_valid;
+
+  assign acc_words = row_words(acc_tbl_row);
+
+  always_comb begin
+    for (int l = 0; l < TreeLanes; l++) begin
+      for (int n = 0; n < TreeNodes; n++) begin
+        acc_wrow[l].node[n] = acc_wwords[LaneWords*l+n][NodeW-1:0];
+      end
+      for (int k = 0; k < TreeLeaves; k++) begin
+        acc_wrow[l].leaf[k] = acc_wwords[LaneWords*l+TreeNodes+k][LeafW-1:0];
       end
     end
   end
@@ -316,7 +297,7 @@ module eul_bdt
       .rst_ni      (rst_ni),
       .rd_req_i    (rd_req),
       .rd_row_i    (rd_row),
-      .rd_bank_i   (rd_bank),
+      .rd_bank_i   (rd_bank_q),
       .rd_valid_o  (tbl_valid),
       .rd_row_o    (tbl_row),
       .rd_data_o   (tbl_data),
@@ -332,25 +313,22 @@ module eul_bdt
       .clear_done_o(clear_done_o)
   );
 
-  // answer one cycle after the row arrives
-  logic acc_ack_q;
-  logic [31:0] acc_rdata_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      acc_ack_q   <= 1'b0;
-      acc_rdata_q <= '0;
-    end else begin
-      acc_ack_q   <= acc_valid;
-      acc_rdata_q <= '0;
-      if (acc_valid && !tbl_req_i.we) begin
-        acc_rdata_q <= acc_rdata;
-      end
-    end
-  end
-
-  assign tbl_rsp_o.ack   = acc_ack_q;
-  assign tbl_rsp_o.rdata = acc_rdata_q;
+  eul_gdl_word #(
+      .Words (AccWords),
+      .Stored(AccStored)
+  ) u_word (
+      .clk_i      (clk_i),
+      .rst_ni     (rst_ni),
+      .req_i      (tbl_req_i.req),
+      .sel_i      (acc_sel),
+      .we_i       (tbl_req_i.we),
+      .wdata_i    (tbl_req_i.wdata),
+      .row_valid_i(acc_valid),
+      .row_i      (acc_words),
+      .wrow_o     (acc_wwords),
+      .ack_o      (tbl_rsp_o.ack),
+      .rdata_o    (tbl_rsp_o.rdata)
+  );
 
   // table words, the leaves are kept one more cycle for the decisions
   logic word_valid_q;
@@ -501,11 +479,10 @@ module eul_bdt
     `EUL_ASSERT(JetSpacing, settled_q > k && jet_i.valid |-> !$past(jet_i.valid, k))
   end
 
-  // held lists belong to the crossing of the jets
-  `EUL_ASSERT(EgHeld, jet_i.valid |-> eg_head_q.valid && eg_head_q.tag == jet_i.tag)
-  `EUL_ASSERT(TauHeld, jet_i.valid |-> tau_head_q.valid && tau_head_q.tag == jet_i.tag)
-  `EUL_ASSERT(MuHeld,
-              jet_i.valid |-> mu_head_q[MuHold-1].valid && mu_head_q[MuHold-1].tag == jet_i.tag)
+  // lists read with the jets, and the muons with the e/gamma list, are of the same crossing
+  `EUL_ASSERT(EgHeld, jet_i.valid |-> eg_list_i.tag == jet_i.tag)
+  `EUL_ASSERT(TauHeld, jet_i.valid |-> tau_i.tag == jet_i.tag)
+  `EUL_ASSERT(MuHeld, eg_list_i.valid |-> mu_i.tag == eg_list_i.tag)
 
   // table reads only in the eight row slots of a crossing, in its own bank
   for (genvar r = 0; r < TblRows; r++) begin : g_read_slot
@@ -516,7 +493,7 @@ module eul_bdt
   end
   `EUL_ASSERT(ReadTimed, settled_q > 2 |-> tbl_valid == $past(rd_req, 2))
   `EUL_ASSERT(ReadRow, tbl_valid |-> tbl_row == $past(rd_row, 2))
-  `EUL_ASSERT(ReadBank, word_valid_q |-> $past(rd_bank, 3) == feat_tag_q.bank)
+  `EUL_ASSERT(ReadBank, word_valid_q |-> $past(rd_bank_q, 3) == feat_tag_q.bank)
   `EUL_ASSERT(FeaturesFirst, word_valid_q && word_row_q == '0 |-> $past(jet_i.valid, DecideLag))
   `EUL_ASSERT_ROWS(Sum, pair_valid_q, pair_row_q, feat_tag_q, TblRows)
 
@@ -529,7 +506,6 @@ module eul_bdt
 
   // word accesses
   `EUL_ASSERT(AccessPage, tbl_req_i.req |-> acc_page == NodePage || acc_page == LeafPage)
-  `EUL_ASSERT(AccessOneWord, $onehot0({node_sel_q, leaf_sel_q}))
   `EUL_ASSERT(CopyDoneOnce, copy_done_o |=> !copy_done_o)
 
 endmodule
