@@ -121,7 +121,8 @@ Data flow
 Between units, data moves as fixed-latency streams with no handshake. A row
 stream carries a valid bit, the row index and the crossing tag. A list (the
 sorted objects, the sums, the categories, the algorithm results) carries a
-one-cycle valid and holds its data until the next crossing's list. Every
+one-cycle valid and holds its data and tag until the next crossing's list,
+which an assertion of ``eul_srt`` checks for every sorted list. Every
 object carries its own valid bit, so an empty slot is never mistaken for an
 object at position zero. Consumers assert that rows arrive in order, back to
 back, with one tag, and that each stream lands at its scheduled cycle.
@@ -291,7 +292,8 @@ when the sorted e/gamma list of the crossing is ready. Both ports of the
 store are busy with a row in every cycle, so the vertex is kept beside the
 store in a register ring with one entry per store slot.
 
-The vertex is built while the rows arrive. Each track's histogram weight
+The vertex is built while the rows arrive, in ``eul_trk_vtx``, which
+holds the window sums, the compare tree and the ring. Each track's histogram weight
 ``min(pT, vtx_pt_max)`` is added straight into the three window sums
 ``W[b-1]``, ``W[b]`` and ``W[b+1]`` of its z bin, so the 32 window sums are
 complete in the cycle after the last row, and no histogram is kept. A
@@ -336,12 +338,15 @@ per lane and cycle for eight cycles, with no data-dependent walk. Every node
 of a tree is compared in the same cycle, and the path only selects the leaf.
 
 The features come from the four sorted lists, which arrive at different
-cycles and are replaced by the next crossing's lists ten cycles later. The
-leading four entries of the e/gamma and tau lists (cycle 55) are held once.
-The muons (cycle 46) are held twice, because the next crossing's muons
-arrive in cycle 56, before the features are taken. When the jets arrive in
-cycle 60 the 48 features are registered, invalid entries as 0, and an
-assertion checks that every held list carries the jets' tag.
+cycles and are replaced by the next crossing's lists ten cycles later. When
+the jets arrive in cycle 60 the 48 features are registered, invalid entries
+as 0, and the e/gamma (cycle 55) and tau lists are read from the sorters'
+outputs, which still hold them. The next crossing's muons arrive in cycle
+56, before the features are taken, so the features of the leading four
+muons (cycle 46) are held once, loaded with the e/gamma list. Assertions
+check that the lists read with the jets and the held muons carry the jets'
+tag. The last tree row is read in cycle 65, with the next crossing's
+e/gamma list, so the bank of the row reads is held in its own register.
 
 The tree table holds one row per pair of trees, tree ``2r`` for lane 0 and
 tree ``2r + 1`` for lane 1, with 15 nodes of 22 bits and 16 leaves of 12
