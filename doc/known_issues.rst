@@ -206,15 +206,6 @@ Design notes that a user should know
 * The sums and muon units assume crossings exactly ten cycles apart, which
   the strobe rules guarantee. Assertions check it.
 * Reserved bits of table words read as 0, as for registers.
-* ``eul_bdt`` holds the leading four entries of the e/gamma and tau lists
-  once and of the muon list twice, as the architecture plans. The e/gamma
-  and tau lists keep their data for a whole crossing, so those two holds
-  and one of the muon holds, about 280 flip-flops, could be dropped. This
-  has not been tried.
-* The table-access answer of ``eul_bdt`` (word selects, read merge and the
-  registered answer) repeats that of ``eul_gdl``. It could move into the
-  shared table module ``eul_gdl_tbl``, which was left unchanged because its
-  layout (below) was run on its current text.
 * A record of 29 beats fills an eighth RAM word for one beat, so the body
   write of every crossing takes seven of its ten RAM cycles. The output
   buffer of ``eul_daq`` holds three words so that the three read cycles
@@ -311,8 +302,9 @@ Verification gaps
   copies ending before the tree table's) cannot be reached with this
   schedule and is measured but not required (``dv/coverage.mk``).
 * The proof of ``m44`` (``bdt_equiv``) assumes that the sorted e/gamma list
-  keeps its tag from one valid to the next. ``eul_srt`` holds its output
-  register that way, which no assertion or proof checks.
+  keeps its tag from one valid to the next. The assertion ``OutHeld`` of
+  ``eul_srt`` checks that every sorted list holds its entries and tag that
+  way in every simulation, but no proof covers it.
 * The spy and playback buffer has no formal proof. Its run control,
   boundaries and the playback select are checked by the assertions of
   ``eul_spy`` and ``eul_lnk_lane`` in simulation, and by the ten
@@ -331,8 +323,14 @@ Verification gaps
   seed, to keep its run time near 45 s. The spy-lane rows of its capture
   run that the later mixed run overwrites are compared with the model
   only.
-* The tests do not check the taken count of ``SPY_STATUS`` while a run is
-  in progress, only at and after its boundaries.
+* The model leaves the taken count of ``SPY_STATUS`` out of its read mask
+  until a crossing's last row is written, although the specification counts
+  the crossing at its boundary. ``spy_run`` compares the count with its own
+  state table and with the model's boundary count, so only the other spy
+  tests rely on the mask.
+* ``csr_map`` reads a few words of each table (the first, the last, one at
+  random and the reserved words), not every word, and does not exercise the
+  actions of ``PS_CLEAR`` and ``CNT_CLEAR``.
 * The reset check of ``eul_spy`` at gate level checks one control output,
   the window answer (``doc/gate_level.rst``).
 * ``QuietInReset`` in ``eul_top`` is not checked at the first clock edge of
@@ -380,7 +378,7 @@ Sign-off runs
   proof. ``m14`` (load condition of the algorithm result in ``eul_tcs``)
   rests on the timing between two units, and a change of that timing can
   make it visible. ``m41`` (reset value of ``zrow_first_q`` in
-  ``eul_trk``) rests on the row-stream rules at the input of ``eul_trk``,
+  ``eul_trk_vtx``) rests on the row-stream rules at the input of ``eul_trk``,
   which are asserted in every top-level test but not proved
   (``doc/mutants.rst``).
 * The proofs of ``m09`` and ``m33`` (reset values in ``eul_muo``) assume the
