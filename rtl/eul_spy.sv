@@ -2,33 +2,36 @@
 
 module eul_spy
   import eul_pkg::*;
-(
-    input  logic                       clk_i,
-    input  logic                       rst_ni,
+#(
+    parameter int unsigned Lanes = NumLanes
+) (
+    input  logic                    clk_i,
+    input  logic                    rst_ni,
     // verilator lint_off UNUSEDSIGNAL
     // bank, trigger-enable and resync of a crossing do not concern the buffer
-    input  xing_t                      xing_i,
+    input  xing_t                   xing_i,
     // verilator lint_on UNUSEDSIGNAL
-    input  spy_ctrl_t                  ctrl_i,
-    output spy_status_t                status_o,
-    input  spy_req_t                   req_i,
-    output tbl_rsp_t                   rsp_o,
-    input  lane_word_t  [NumLanes-1:0] lane_word_i,
-    input  logic        [NumLanes-1:0] lane_part_i,
-    output logic        [NumLanes-1:0] play_o,
-    output logic        [NumLanes-1:0] play_part_o,
-    output payload_t    [NumLanes-1:0] play_word_o
+    input  spy_ctrl_t               ctrl_i,
+    output spy_status_t             status_o,
+    input  spy_req_t                req_i,
+    output tbl_rsp_t                rsp_o,
+    input  lane_word_t  [Lanes-1:0] lane_word_i,
+    input  logic        [Lanes-1:0] lane_part_i,
+    output logic        [Lanes-1:0] play_o,
+    output logic        [Lanes-1:0] play_part_o,
+    output payload_t    [Lanes-1:0] play_word_o
 );
 
-  localparam int unsigned RowBits = NumLanes * LaneWordW;
+  localparam int unsigned RowBits = Lanes * LaneWordW;
   localparam int unsigned EntryW = $clog2(SpyXings);
-  localparam int unsigned LaneIdxW = $clog2(NumLanes);
+  localparam int unsigned LaneIdxW = $clog2(Lanes);
   localparam logic [SpyRowW-1:0] LastRow = SpyRowW'(SpyRows - 1);
   localparam logic [SpyRowW-1:0] RowsPerXing = SpyRowW'(NumRows);
 
-  // the part window has three words of lanes per entry
-  if (NumLanes > 96 || NumLanes <= 64) begin : gen_bad_lanes
-    $error("eul_spy: the status window assumes 65 to 96 lanes");
+  // the part window has three words of lanes per entry, and the proof builds
+  // the unit with fewer lanes than the chip
+  if (Lanes > 96 || Lanes < 2) begin : gen_bad_lanes
+    $error("eul_spy: the status window holds 2 to 96 lanes");
   end
 
   if (SpyXings * NumRows > SpyRows) begin : gen_bad_rows
@@ -251,8 +254,8 @@ module eul_spy
   assign acc_entry = EntryW'(req_i.word[SpyWordW-1:2]);
 
   // buffer rows
-  lane_word_t [NumLanes-1:0] row_rdata;
-  lane_word_t [NumLanes-1:0] row_wdata;
+  lane_word_t [Lanes-1:0] row_rdata;
+  lane_word_t [Lanes-1:0] row_wdata;
   logic row_re;
   logic row_we;
   logic [SpyRowW-1:0] row_raddr;
@@ -267,14 +270,14 @@ module eul_spy
   // played, and a window write keeps every lane half but the one it names;
   // the clear keeps nothing and fills with zero
   lane_word_t fill;
-  logic [NumLanes-1:0] keep_payload;
-  logic [NumLanes-1:0] keep_side;
-  lane_word_t [NumLanes-1:0] fresh;
+  logic [Lanes-1:0] keep_payload;
+  logic [Lanes-1:0] keep_side;
+  lane_word_t [Lanes-1:0] fresh;
 
   assign fill = clearing_q ? '0 : {req_i.wdata[SideW-1:0], req_i.wdata};
 
   always_comb begin
-    for (int l = 0; l < NumLanes; l++) begin
+    for (int l = 0; l < Lanes; l++) begin
       if (write_q) begin
         keep_payload[l] = ctrl_i.mode[l];
         keep_side[l] = ctrl_i.mode[l];
@@ -306,8 +309,8 @@ module eul_spy
 
   // status entries; the entry of the next crossing to take is read every
   // cycle of a run, so that it is ready a cycle after the decision
-  logic [NumLanes-1:0] part_rdata;
-  logic [NumLanes-1:0] part_wdata;
+  logic [Lanes-1:0] part_rdata;
+  logic [Lanes-1:0] part_wdata;
   logic [95:0] part_pad;
   // verilator lint_off UNUSEDSIGNAL
   // the window's padding past the last lane
@@ -338,13 +341,13 @@ module eul_spy
       // a playback lane reports the status it played
       part_wdata = lane_part_i;
     end else begin
-      part_wdata = part_merged[NumLanes-1:0];
+      part_wdata = part_merged[Lanes-1:0];
     end
   end
 
   eul_ram_1r1w #(
       .Depth(SpyXings),
-      .Width(NumLanes)
+      .Width(Lanes)
   ) u_part (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
@@ -397,7 +400,7 @@ module eul_spy
 
   // playback selects for the lanes' word-0 decision, and the played words
   always_comb begin
-    for (int l = 0; l < NumLanes; l++) begin
+    for (int l = 0; l < Lanes; l++) begin
       play_o[l] = take_q && ctrl_i.mode[l];
       play_part_o[l] = play_o[l] && part_rdata[l];
       play_word_o[l] = row_rdata[l][PayloadW-1:0];
@@ -419,9 +422,46 @@ module eul_spy
   `EUL_ASSERT(BoundaryEveryTen, bound_q |=> !bound_q [* (CyclesPerXing - 1)] ##1 bound_q)
   `EUL_ASSERT(NoWindowInRun, acc_q != AccIdle |-> !busy && !read_q && !write_q)
   `EUL_ASSERT(NoWindowInClear, req_i.req |-> !clearing_q)
-  `EUL_ASSERT(WindowLaneInRange, req_i.req && !req_i.part |-> 32'(acc_lane) < NumLanes)
+  `EUL_ASSERT(WindowLaneInRange, req_i.req && !req_i.part |-> 32'(acc_lane) < Lanes)
   `EUL_ASSERT(WindowEntryInRange, req_i.req && req_i.part |-> 32'(acc_entry) < SpyXings)
   `EUL_ASSERT(WindowReqHeld, acc_q != AccIdle |-> req_i.req && $stable(req_i))
   `EUL_ASSERT(OneWriterPerCycle, $onehot0({clearing_q, write_q, acc_write}))
+
+  // crossings and window as eul_tcs and eul_csr give them
+  `EUL_ASSERT(XingEveryTen, xing_i.start |=> !xing_i.start [* (CyclesPerXing - 1)] ##1 xing_i.start)
+  `EUL_ASSERT(WindowReqWhenStill, $rose(req_i.req) |-> $past(!busy && !clearing_q && !ctrl_i.arm))
+  `EUL_ASSERT(WindowReqHeldToAck, req_i.req && !rsp_q.ack |=> req_i.req && $stable(req_i))
+  `EUL_ASSERT(WindowReqDropsAfterAck, rsp_q.ack |=> !req_i.req)
+  `EUL_ASSERT(ControlOutsideWindow, ctrl_i.arm || ctrl_i.disarm |-> !req_i.req)
+
+  // rows of a run
+  `EUL_ASSERT(RunRowsOfCrossing,
+              take_q |-> read_q && read_row_q == SpyRowW'(taken_q - 1'b1) * RowsPerXing)
+  `EUL_ASSERT(RunReadsWholeCrossing, take_q |-> read_q [* NumRows])
+  `EUL_ASSERT(RunWritesRowRead, read_q |=> write_q && write_row_q == $past(read_row_q))
+  `EUL_ASSERT(RunWritesOnlyRowsRead, write_q |-> $past(read_q))
+  `EUL_ASSERT(TakenSteps, take_q |-> taken_q == $past(taken_q) + 1'b1)
+  `EUL_ASSERT(TakenHeld, !take_q && !$past(ctrl_i.arm) |-> $stable(taken_q))
+
+  // run state
+  `EUL_ASSERT(StateMovesOnBoundary, state_q != $past(state_q) |-> bound_q || $past(ctrl_i.arm))
+  `EUL_ASSERT(RunStartsWithTake,
+              ($past(state_q)
+              == SpyArmed) && state_q == SpyRunning |-> take_q && taken_q == SpyCountW'(1))
+  `EUL_ASSERT(RunTakesEveryCrossing, bound_q && ($past(state_q)
+                                     == SpyRunning) && state_q == SpyRunning |-> take_q)
+  `EUL_ASSERT(RunDoneAtCount, ($past(state_q) != SpyDone) && state_q == SpyDone |-> ($past(state_q)
+                              == SpyRunning) && taken_q == $past(ctrl_i.count))
+  `EUL_ASSERT(IdleOnlyByDisarm, $past(busy) && state_q == SpyIdle |-> $past
+                                (disarm_q || (ctrl_i.disarm && busy)))
+  `EUL_ASSERT(DisarmAtBoundary, bound_q && $past(disarm_q || (ctrl_i.disarm && busy))
+                                |-> state_q == SpyIdle)
+  `EUL_ASSERT(
+      DisarmWithinCrossing,
+      ctrl_i.disarm && busy && cur.valid |-> ##[1:CyclesPerXing] (bound_q && state_q == SpyIdle))
+
+  // no window access in a run
+  `EUL_ASSERT(NoWindowStartInRun, acc_start |-> !busy)
+  `EUL_ASSERT(NoWindowAnswerInRun, rsp_q.ack |-> !busy)
 
 endmodule
