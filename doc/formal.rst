@@ -193,6 +193,32 @@ Proofs
        and dropped after it, as from ``eul_tcs`` and ``eul_csr``
      - prove, 6
      - ``CountKept``, ``CountSteps`` and ``CountWraps`` in ``eul_tcs_rate``
+   * - ``spy_run``
+     - ``eul_spy`` with two lanes
+     - the k-th crossing taken by a run (k from 0) reads rows 10k to
+       10k + 9 from its boundary on and writes each a cycle after its read,
+       so every row of a run is written once and in order; a spy lane
+       writes its input word, a playback lane the word it read, and status
+       entry k is written a cycle after the boundary; the state changes
+       only at boundaries and at arming, a run starts with its first
+       crossing taken, takes a crossing at every boundary while running,
+       ends in done only with the taken count equal to ``SPY_COUNT`` and
+       goes to idle only after a disarm; a DISARM pulse while armed or
+       running leaves the buffer idle at the first boundary after the
+       pulse, at most 10 cycles later once a boundary has passed; while
+       armed or running only the run reaches the rows and entries, and no
+       window access is answered
+     - crossings every ten cycles from a free first strobe, free markers
+       and crossing numbers, lane words and status bits; control pulses
+       and window requests as ``eul_csr`` gives them (see Reduced spy
+       buffer)
+     - prove, 8
+     - ``RunRowsOfCrossing``, ``RunReadsWholeCrossing``,
+       ``RunWritesRowRead``, ``TakenSteps``, ``StateMovesOnBoundary``,
+       ``RunStartsWithTake``, ``RunTakesEveryCrossing``,
+       ``RunDoneAtCount``, ``IdleOnlyByDisarm``, ``DisarmAtBoundary``,
+       ``DisarmWithinCrossing``, ``NoWindowStartInRun``,
+       ``NoWindowAnswerInRun`` and ``NoWindowInRun`` in ``eul_spy``
 
 Reduced derandomizer
 --------------------
@@ -277,6 +303,55 @@ The assertions in simulation check the phase of each vector and decision
 within its crossing, and the chip has w = 4 and d = 2. The harness allows
 the shorter distances too, which only adds traces.
 
+Reduced spy buffer
+------------------
+
+``eul_spy`` takes its number of lanes as the parameter ``Lanes``, and the
+chip builds it with the default of 76. ``spy_run`` builds it with two
+lanes, so a row is 70 bits wide and a status entry 2 bits. The 128 rows,
+the 12 status entries and the run control are those of the chip. No
+control signal depends on the number of lanes, and two lanes are enough for
+one spy and one playback lane in the checks of the written words. At 76
+lanes the induction did not finish within five minutes.
+
+The harness follows the run from the outputs of the unit. A crossing is
+taken at each cycle in which the taken count of ``status_o`` steps, and
+from there the harness expects ten reads of consecutive rows and their
+writes a cycle later, counting the rows of the run from 0 at the ARM
+pulse. The boundary of crossing n, in cycle ``t_n + 14``, comes 13 cycles
+after its start reaches the unit in ``t_n + 1``. ``eul_csr`` sends the
+ARM and DISARM pulses a cycle after the write completes, so a DISARM that
+completes in cycle c takes effect at the first boundary at or after c + 2,
+which is the first boundary after the pulse. Helper assertions tie the
+boundary, read and write registers, the taken count and the pending disarm
+of the unit to the harness and close the induction at depth 6.
+
+The harness drives the unit only in ways that ``eul_tcs`` and ``eul_csr``
+guarantee, and each rule is asserted in ``eul_spy``.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Rule of the environment
+     - Assertion in simulation
+   * - crossings start every ten cycles
+     - ``XingEveryTen``
+   * - ARM only while idle or done and the clear after reset is over, never
+       together with DISARM
+     - ``ArmOnlyWhenStill``, ``NoArmAndDisarm``
+   * - ARM and DISARM never while a window request is up
+     - ``ControlOutsideWindow``
+   * - ``SPY_START``, ``SPY_COUNT`` and the lane modes held while armed or
+       running, ``SPY_COUNT`` from 1 to 12
+     - ``ControlFixed``, ``CountInRange``
+   * - a window request is set up only while idle or done, after the clear
+       and not in the cycle of an ARM pulse
+     - ``WindowReqWhenStill``
+   * - a window request is held until its answer and dropped after it, and
+       names an entry from 0 to 11
+     - ``WindowReqHeldToAck``, ``WindowReqDropsAfterAck``,
+       ``WindowEntryInRange``
+
 Top-level assertions
 --------------------
 
@@ -340,6 +415,8 @@ times of the earlier full run. The ``csr_copy``, ``rate_wrap``, ``swap_cal_copy`
 rows were measured by their own targets (``make formal-rate_wrap``) with a
 load average of 14 to 25. SymbiYosys gives their processor time as 88 s,
 40 s, 282 s and 70 s.
+The ``spy_run`` row was measured by ``make formal-spy_run`` with a load
+average of 8, and SymbiYosys gives its processor time as 1 s.
 
 .. list-table::
    :header-rows: 1
@@ -374,6 +451,9 @@ load average of 14 to 25. SymbiYosys gives their processor time as 88 s,
    * - ``rate_wrap``
      - pass
      - 53 s
+   * - ``spy_run``
+     - pass
+     - 1 s
    * - ``swap_cal_copy``
      - pass
      - 301 s
@@ -410,9 +490,16 @@ Limits
 * The three lane proofs hold the playback inputs of ``eul_lnk_lane`` at 0,
   so playback is not in them, and ``BufferReturnsWords`` is stated for a
   lane that does not play back. ``csr_swap`` and ``csr_copy`` hold the state of
-  the spy buffer at idle, with a free window answer. The spy and playback buffer has
-  no proof: its control and the playback select are checked by the
-  assertions of ``eul_spy`` and the spy tests in simulation.
+  the spy buffer at idle, with a free window answer.
+* ``spy_run`` does not check which crossing a run starts with (the orbit
+  marker, ``SPY_START`` and MISSED), the playback selects and words on the
+  lanes, nor the data of window accesses. These are checked by the spy
+  tests in simulation. The refusal of the window while armed or running is
+  made by ``eul_csr`` and is a rule of the environment of the proof. The
+  bound of ten cycles for a disarm holds once a boundary has passed, and
+  before that the disarm takes effect at the first boundary. The clear after
+  reset takes 128 cycles, so no trace of the base case reaches a run, and
+  the properties of a run rest on the induction step.
 * ``csr_swap`` runs with the trigger rules off and takes the table copies
   as done within one crossing of ``copy_o``. The copies themselves are
   proved on the units: ``csr_copy`` on the register banks, with the swap of
@@ -444,7 +531,8 @@ Limits
 * The harnesses read the RTL with ``SYNTHESIS`` defined, so the RAM
   wrappers use their synthesis models. Every proof runs at the sizes of the
   chip except ``daq_order`` and ``daq_order_cover`` (see Reduced
-  derandomizer) and ``swap_gdl_copy``, which builds ``eul_gdl_tbl`` with
+  derandomizer), ``spy_run`` (see Reduced spy buffer) and
+  ``swap_gdl_copy``, which builds ``eul_gdl_tbl`` with
   rows of 64 bits through its ``Width`` parameter. Every bit of a row takes
   the same path through the unit, apart from the write selects kept once
   per 32-bit word, and two words exercise those.
