@@ -206,8 +206,9 @@ Proofs
        goes to idle only after a disarm; a DISARM pulse while armed or
        running leaves the buffer idle at the first boundary after the
        pulse, at most 10 cycles later once a boundary has passed; while
-       armed or running only the run reaches the rows and entries, and no
-       window access is answered
+       armed or running only the run reaches the rows and entries, no
+       window access is answered, and a window request never finds a row
+       of the run due
      - crossings every ten cycles from a free first strobe, free markers
        and crossing numbers, lane words and status bits; control pulses
        and window requests as ``eul_csr`` gives them (see Reduced spy
@@ -499,7 +500,9 @@ Limits
   bound of ten cycles for a disarm holds once a boundary has passed, and
   before that the disarm takes effect at the first boundary. The clear after
   reset takes 128 cycles, so no trace of the base case reaches a run, and
-  the properties of a run rest on the induction step.
+  the properties of a run rest on the induction step. The check that a
+  window request never finds a row of the run due has no assertion in the
+  RTL, where ``SpyWindowWaitsForRow`` is a cover point.
 * ``csr_swap`` runs with the trigger rules off and takes the table copies
   as done within one crossing of ``copy_o``. The copies themselves are
   proved on the units: ``csr_copy`` on the register banks, with the swap of

@@ -274,9 +274,13 @@ module spy_run
         assert (32'(disarm_age_q) <= CyclesPerXing);
       end
 
-      // the window reaches the buffer only while idle or done
+      // the window reaches the buffer only while idle or done, and a
+      // request never waits for a row of the run
       if (rsp.ack) begin
         assert (!busy);
+      end
+      if (req_i.req) begin
+        assert (!u_spy.read_q && !u_spy.write_q);
       end
       if (u_spy.u_rows.re_i && !run_read) begin
         assert (!busy && req_i.req && !req_i.part && raddr == ctrl_i.row);
