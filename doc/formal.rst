@@ -417,7 +417,7 @@ rows were measured by their own targets (``make formal-rate_wrap``) with a
 load average of 14 to 25. SymbiYosys gives their processor time as 88 s,
 40 s, 282 s and 70 s.
 The ``spy_run`` row was measured by ``make formal-spy_run`` with a load
-average of 8, and SymbiYosys gives its processor time as 1 s.
+average of 12, and SymbiYosys gives its processor time as 1 s.
 
 .. list-table::
    :header-rows: 1
@@ -454,7 +454,7 @@ average of 8, and SymbiYosys gives its processor time as 1 s.
      - 53 s
    * - ``spy_run``
      - pass
-     - 1 s
+     - 2 s
    * - ``swap_cal_copy``
      - pass
      - 301 s
