@@ -215,9 +215,10 @@ Design notes that a user should know
   is armed or running, so the values at arming hold for the run without a
   copy (design review L5).
 * ``eul_spy`` holds a window request back while a row write of a run is
-  due. With the present schedule none can be (the cover point
-  ``SpyWindowWaitsForRow`` is measured but not required), so the condition
-  is a guard only.
+  due. ``spy_run`` proves that no request finds one under the rules of the
+  unit's environment, which its assertions check in simulation, so the
+  condition is a guard only (the cover point ``SpyWindowWaitsForRow`` is
+  measured but not required).
 
 Verification gaps
 -----------------
@@ -305,10 +306,13 @@ Verification gaps
   keeps its tag from one valid to the next. The assertion ``OutHeld`` of
   ``eul_srt`` checks that every sorted list holds its entries and tag that
   way in every simulation, but no proof covers it.
-* The spy and playback buffer has no formal proof. Its run control,
-  boundaries and the playback select are checked by the assertions of
-  ``eul_spy`` and ``eul_lnk_lane`` in simulation, and by the ten
-  ``spy_*`` tests against the model.
+* The proof of the spy run (``spy_run``) builds ``eul_spy`` with two lanes
+  and assumes the rules of its environment, among them that ``eul_csr``
+  refuses window accesses while the buffer is armed or running. It does not
+  cover the choice of the start crossing (orbit marker, ``SPY_START``,
+  ``MISSED``), the playback selects and words on the lanes or the window
+  data, which the ``spy_*`` tests check against the model. At 76 lanes its
+  induction did not finish within 5 minutes.
 * ``spy_resync`` uses lane skews of 0 to 3, because with skews up to 12
   the lanes locked again too late for a 12-crossing playback run to leave
   crossings to compare. The specification does not say at which skew a
