@@ -34,7 +34,6 @@ rtl/eul_csr.sv | default: swap_state_q <= SwapIdle; | * | * | the four states fi
 rtl/eul_cal_tbl.sv | default: acc_state_q <= AccIdle; | * | * | the four states fill the 2-bit encoding, so no value reaches the default arm
 rtl/eul_gdl.sv | for (int k = 1; k < SumHold; k++) begin | * | * | SumHold is 1 with the package timing, so the loop body is empty
 rtl/eul_tau.sv | for (int d = 1; d < PadDepth; d++) begin | * | * | PadDepth is 1 with the package timing, so the pad holds one stage and the loop body is empty
-rtl/eul_gdl.sv | for (int e = NumBuiltEngines; e < NumEngines; e++) begin | * | * | every engine is built at the default NumBuiltEngines, so the loop over the engines not built is empty
 rtl/eul_sum.sv | col_lat_q[c] <= ColBuilt[c] ? col_next[c] : '0; | cond_else | * | every column is built at the default NumBuiltGroups, so the zero of a column not built is never taken
 rtl/eul_sum_ht.sv | for (int k = 1; k < JetStride; k++) begin | * | * | every jet slot is built at the default NumBuiltJets, so the loop over the slots not built is empty
 rtl/eul_muo.sv | for (int m = NumBuiltMuoLanes; m < NumMuoLanes; m++) begin | * | * | every muon lane is built at the default NumBuiltMuoLanes, so the loop over the lanes not built is empty
