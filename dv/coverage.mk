@@ -28,8 +28,6 @@ coverage:
 
 # points left out of the figure: file | source line | arm | instance | reason
 define COVERAGE_EXCLUDE
-rtl/eul_csr.sv | function automatic logic [NumBankWords-1:0] mapped_words(); | * | * | constant function, run during elaboration for BankMapped and never at run time
-rtl/eul_csr.sv | for (int w = 0; w < NumBankWords; w++) begin | * | * | constant function, run during elaboration for BankMapped and never at run time
 rtl/eul_csr.sv | default: swap_state_q <= SwapIdle; | * | * | the four states fill the 2-bit encoding, so no value reaches the default arm
 rtl/eul_cal_tbl.sv | default: acc_state_q <= AccIdle; | * | * | the four states fill the 2-bit encoding, so no value reaches the default arm
 rtl/eul_gdl.sv | for (int k = 1; k < SumHold; k++) begin | * | * | SumHold is 1 with the package timing, so the loop body is empty

@@ -52,5 +52,6 @@ rtl/eul_daq.sv
 // eul_csr
 rtl/eul_csr_pkg.sv
 rtl/eul_csr_bank.sv
+rtl/eul_csr_regs.sv
 rtl/eul_csr.sv
 rtl/eul_top.sv

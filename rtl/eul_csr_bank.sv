@@ -13,6 +13,7 @@ module eul_csr_bank
     input  logic               copy_i,
     input  bank_words_t        copy_words_i,
     output bank_words_t        words_o,
+    output logic        [31:0] rdata_o,
     output cal_cfg_t           cal_cfg_o,
     output egc_cfg_t           egc_cfg_o,
     output jet_cfg_t           jet_cfg_o,
@@ -24,21 +25,48 @@ module eul_csr_bank
     output tcs_cfg_t           tcs_cfg_o
 );
 
-  // storage, bits outside the mask stay at zero
+  // storage of the implemented bits only, packed from bit 0 up; the other bits read 0
   for (genvar w = 0; w < NumBankWords; w++) begin : gen_word
     localparam logic [31:0] Mask = bank_mask(w);
-    localparam logic [31:0] Reset = bank_reset(w);
+    localparam int unsigned Bits = $countones(Mask);
+    localparam logic [31:0][4:0] Pos = bank_bits(Mask);
 
-    always_ff @(posedge clk_i or negedge rst_ni) begin
-      if (!rst_ni) begin
-        words_o[w] <= Reset;
-      end else if (copy_i) begin
-        words_o[w] <= copy_words_i[w] & Mask;
-      end else if (we_i && word_i == bank_word_t'(w)) begin
-        words_o[w] <= (words_o[w] & ~(wmask_i & Mask)) | (wdata_i & wmask_i & Mask);
+    if (Bits == 0) begin : g_unmapped
+      assign words_o[w] = '0;
+    end else begin : g_stored
+      localparam logic [Bits-1:0] Reset = Bits'(bank_pack(bank_reset(w), Mask));
+
+      logic [Bits-1:0] copy_bits;
+      logic [Bits-1:0] wdata;
+      logic [Bits-1:0] wmask;
+      logic [Bits-1:0] bits_q;
+      logic [31:0] word;
+
+      always_comb begin
+        word = '0;
+        for (int k = 0; k < Bits; k++) begin
+          copy_bits[k] = copy_words_i[w][Pos[k]];
+          wdata[k] = wdata_i[Pos[k]];
+          wmask[k] = wmask_i[Pos[k]];
+          word[Pos[k]] = bits_q[k];
+        end
       end
+
+      always_ff @(posedge clk_i or negedge rst_ni) begin
+        if (!rst_ni) begin
+          bits_q <= Reset;
+        end else if (copy_i) begin
+          bits_q <= copy_bits;
+        end else if (we_i && word_i == bank_word_t'(w)) begin
+          bits_q <= (bits_q & ~wmask) | (wdata & wmask);
+        end
+      end
+
+      assign words_o[w] = word;
     end
   end
+
+  assign rdata_o = words_o[word_i];
 
   // fields
   always_comb begin

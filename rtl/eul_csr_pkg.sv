@@ -84,6 +84,51 @@ package eul_csr_pkg;
     return 32'h0000_0000;
   endfunction
 
+  function automatic logic [NumBankWords-1:0] mapped_words();
+    logic [NumBankWords-1:0] mapped;
+    for (int w = 0; w < NumBankWords; w++) begin
+      mapped[w] = bank_mask(w) != '0;
+    end
+    return mapped;
+  endfunction
+
+  localparam logic [NumBankWords-1:0] BankMapped = mapped_words();
+
+  // the swap: pending from the SWAP write to the end of the copy
+  typedef enum logic [1:0] {
+    SwapIdle,
+    SwapApply,
+    SwapDrain,
+    SwapCopy
+  } swap_state_e;
+
+  // positions of the implemented bits of a word, from bit 0 up
+  function automatic logic [31:0][4:0] bank_bits(logic [31:0] mask);
+    logic [31:0][4:0] pos;
+    int unsigned k;
+    pos = '0;
+    k   = 0;
+    for (int b = 0; b < 32; b++) begin
+      if (mask[b]) begin
+        pos[k] = 5'(b);
+        k++;
+      end
+    end
+    return pos;
+  endfunction
+
+  // the implemented bits of a word packed from bit 0 up, for the reset values
+  function automatic logic [31:0] bank_pack(logic [31:0] word, logic [31:0] mask);
+    logic [31:0] bits;
+    logic [31:0][4:0] pos;
+    bits = '0;
+    pos  = bank_bits(mask);
+    for (int k = 0; k < $countones(mask); k++) begin
+      bits[k] = word[pos[k]];
+    end
+    return bits;
+  endfunction
+
   // global registers
   localparam logic [11:0] AddrId = 12'h000;
   localparam logic [11:0] AddrCtrl = 12'h004;

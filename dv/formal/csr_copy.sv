@@ -258,8 +258,7 @@ module csr_copy
   assign complete = psel_i && penable_i && pready;
   assign pend = u_csr.swap_state_q != 2'd0;
   assign copy_end = u_csr.swap_state_q == 2'd3 &&
-      (u_csr.cal_done_q || cal_copy_done_i) && (u_csr.gdl_done_q || gdl_copy_done_i) &&
-      (u_csr.bdt_done_q || bdt_copy_done_i);
+      &(u_csr.done_q | {cal_copy_done_i, gdl_copy_done_i, bdt_copy_done_i});
   assign active = tcs_status_i.active_bank;
 
   always_comb begin

@@ -6,7 +6,7 @@ depth 12
 smtbmc yices
 
 [script]
-read_slang -DSYNTHESIS eul_pkg.sv eul_csr_pkg.sv eul_ram_1r1w.sv eul_csr_bank.sv eul_csr.sv eul_tcs_rules.sv eul_tcs_rate.sv eul_tcs.sv csr_swap.sv --top csr_swap
+read_slang -DSYNTHESIS eul_pkg.sv eul_csr_pkg.sv eul_ram_1r1w.sv eul_csr_bank.sv eul_csr_regs.sv eul_csr.sv eul_tcs_rules.sv eul_tcs_rate.sv eul_tcs.sv csr_swap.sv --top csr_swap
 prep -top csr_swap
 
 [files]
@@ -15,6 +15,7 @@ rtl/eul_pkg.sv
 rtl/eul_csr_pkg.sv
 rtl/eul_ram_1r1w.sv
 rtl/eul_csr_bank.sv
+rtl/eul_csr_regs.sv
 rtl/eul_csr.sv
 rtl/eul_tcs_rules.sv
 rtl/eul_tcs_rate.sv

@@ -391,8 +391,7 @@ module csr_swap
                        !bdt_copying_q));
       assert (!(cal_copying_q || gdl_copying_q || bdt_copying_q) || u_csr.swap_state_q == 2'd3);
       if (u_csr.swap_state_q == 2'd3 && !copy) begin
-        assert (u_csr.cal_done_q == !cal_copying_q && u_csr.gdl_done_q == !gdl_copying_q &&
-                u_csr.bdt_done_q == !bdt_copying_q);
+        assert (u_csr.done_q == ~{cal_copying_q, gdl_copying_q, bdt_copying_q});
         assert (32'(age_q) == L1aLatency + 3 + 32'(copy_age_q));
       end
       if (copy) begin
