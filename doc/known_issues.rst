@@ -142,10 +142,6 @@ Targets not yet met or not yet measured
   cycle (four pair sums, a select and a four-input add), a third exception
   to the stage rule of the architecture. ``make synth`` gives the window
   sums as the worst path of the unit before placement.
-* ``eul_csr`` keeps a flip-flop at bit 30 of every bank word whose
-  implemented bits do not include bit 30, 39 per bank (``make
-  synth-unit UNIT=eul_csr``). Those bits stay 0, which ``csr_copy`` proves,
-  so only area is lost. The cause in the write path has not been found.
 * The pair lanes of ``eul_gdl`` hold a 30-bit add with a saturating select
   in their last stage, and the condition engines a six-way select of the
   pair kinematics ahead of 32-bit window compares.
