@@ -475,11 +475,16 @@ runs of the regression list, all of which passed, with the boosted-tree
 score. After the exclusions below, 962 of 963 line points (99.9%) and 1,168
 of 1,168 branch points (100.0%) were hit, and all 112 required cover points.
 With the spy and playback buffer, ``make coverage`` after a ``make test``
-(210 passed, 0 failed, three runs at a time on the build machine) gives 1,007 of 1,008 line
+(210 passed, 0 failed, three runs at a time on the build machine) gave 1,007 of 1,008 line
 points (99.9%) and 1,266 of 1,266 branch points (100.0%), with all 147
-required cover points hit. ``eul_spy`` is at 100% of its 31 line points and
-56 branch points. The table is that run, made again after a cleanup of
-``eul_spy`` that removed two of its branch points.
+required cover points hit. After the split of ``eul_csr`` and ``eul_trk``,
+the shared table-access answer (``eul_gdl_word``), the removal of the
+feature holds of ``eul_bdt`` and the tests ``csr_map`` and ``spy_run``,
+``make coverage`` after a ``make test`` (216 passed, 0 failed, three runs at
+a time) gives 1,020 of 1,021 line points (99.9%) and 1,212 of 1,212 branch
+points (100.0%), with all 147 required cover points hit. The table is that
+run. The new units ``eul_trk_vtx``, ``eul_gdl_word`` and ``eul_csr_regs``
+are at 100% of their lines and branches.
 Every unit meets 90% of its lines and of its branches. ``eul_top`` is not
 measured, for the reason given under What is counted.
 
@@ -619,18 +624,30 @@ measured, for the reason given under What is counted.
      - 12/12
      - 100.0%
      - 0
+   * - ``eul_trk_vtx``
+     - 25/25
+     - 100.0%
+     - 16/16
+     - 100.0%
+     - 10
    * - ``eul_trk``
-     - 74/74
+     - 52/52
      - 100.0%
-     - 84/84
+     - 52/52
      - 100.0%
-     - 14
+     - 4
    * - ``eul_gdl_tbl``
      - 54/54
      - 100.0%
      - 96/96
      - 100.0%
      - 21
+   * - ``eul_gdl_word``
+     - 8/8
+     - 100.0%
+     - 16/16
+     - 100.0%
+     - 0
    * - ``eul_gdl_pair``
      - 30/30
      - 100.0%
@@ -650,15 +667,15 @@ measured, for the reason given under What is counted.
      - 100.0%
      - 0
    * - ``eul_gdl``
-     - 37/37
+     - 36/36
      - 100.0%
-     - 48/48
+     - 36/36
      - 100.0%
-     - 6
+     - 5
    * - ``eul_bdt``
-     - 40/40
+     - 44/44
      - 100.0%
-     - 56/56
+     - 36/36
      - 100.0%
      - 4
    * - ``eul_tcs_rules``
@@ -686,17 +703,23 @@ measured, for the reason given under What is counted.
      - 100.0%
      - 29
    * - ``eul_csr_bank``
-     - 10/10
+     - 12/12
      - 100.0%
      - 2/2
      - 100.0%
      - 0
+   * - ``eul_csr_regs``
+     - 16/16
+     - 100.0%
+     - 20/20
+     - 100.0%
+     - 4
    * - ``eul_csr``
-     - 34/34
+     - 14/14
      - 100.0%
-     - 66/66
+     - 24/24
      - 100.0%
-     - 20
+     - 14
    * - ``eul_top``
      - 0/0
      - -
@@ -704,17 +727,17 @@ measured, for the reason given under What is counted.
      - -
      - 15
    * - ``eul_pkg``
-     - 1/1
+     - 2/2
      - 100.0%
      - 2/2
      - 100.0%
      - 0
    * - total
-     - 1,007/1,008
+     - 1,020/1,021
      - 99.9%
-     - 1,266/1,266
+     - 1,212/1,212
      - 100.0%
-     - 194
+     - 191
 
 The unit testbenches under ``dv/<unit>/`` are not part of the measurement.
 Only the top-level regression list is run.
@@ -742,11 +765,6 @@ one line.
      - Assertion-only code, compiled out of the netlist. Two of these points
        are not hit, the saturation arms of the 32-bit ``EUL_SINCE_RESET``
        counters in ``eul_trk`` and ``eul_gdl``.
-   * - ``eul_csr``
-     - ``mapped_words()``
-     - 2
-     - A constant function, run during elaboration for ``BankMapped`` and
-       never at run time.
    * - ``eul_csr``, ``eul_cal_tbl``
      - ``default`` arm of the swap and table-access state machines
      - 2
@@ -756,12 +774,6 @@ one line.
      - the shift loop of ``sums_q``
      - 1
      - ``SumHold`` is 1 with the package timing, so the loop body is empty.
-   * - ``eul_gdl``
-     - the loop over the engines not built
-     - 1
-     - Every engine is built at the default ``NumBuiltEngines``, so the loop
-       body is empty. The parameter is set below its default only for a
-       reduced layout run.
    * - ``eul_sum``
      - the zero arm of ``col_lat_q[c] <= ColBuilt[c] ? ...``
      - 1
