@@ -596,8 +596,9 @@ platform keeps out of the OpenROAD flow, and adds up the Liberty areas of
 the standard cells and of the RAM macros in every unit. With pair
 conditions, rate counters, the taus, the track vertex and isolation and the
 boosted-tree score the block came to 194,727 µm², of which 23,843 µm² were
-238 RAM macros, and with the spy and playback buffer it comes to
-208,319 µm², of which 35,566 µm² are 282 RAM macros (below). The table
+238 RAM macros, with the spy and playback buffer it came to 208,319 µm²,
+and after the review of the RTL it comes to 206,972 µm², of which
+35,566 µm² are 282 RAM macros (below). The table
 is that of the score. Three units take 50% of it:
 
 .. list-table::
@@ -665,10 +666,11 @@ lanes once and mask the adder inputs.
 The boosted-tree score adds 2,765 flip-flops and 5,608 µm² to the block.
 ``eul_bdt`` takes 2,427 flip-flops and 5,146 µm² (3,251 µm² of cells and
 1,896 µm² in 23 register-file tiles) against its share of 3,500 and
-9,000 µm². Its flops are the held leading entries of the four lists (the
-muons twice), the 48 features, the registered table row and the leaves
+9,000 µm² as first built. Its flops were then the held leading entries of
+the four lists (the muons twice), the 48 features, the registered table row and the leaves
 kept for the leaf stage, and its logic is mostly the 30 feature selects of
-48 ways. The score in the trigger vector and the score compare of the
+48 ways. Without the e/gamma, tau and second muon holds it takes 2,147
+flip-flops and 5,048 µm² (below). The score in the trigger vector and the score compare of the
 engines add 32 flip-flops and 329 µm² to ``eul_gdl``, the tree-table port
 47 and 20 µm² to ``eul_csr``, and the 29th beat with the third output
 buffer word 259 and 145 µm² to ``eul_daq``. Of the 2,000 flip-flops that
@@ -688,6 +690,56 @@ window answer. The playback select kept per lane adds 76 flip-flops and
 flip-flops of the share are now used. A first version of ``eul_spy``, whose
 write data chose among the clear, the run and the window per bit, took
 1,680 µm² of cells and 13,403 µm² in all in ``make synth``.
+
+The review of the RTL before the last release removed 500 flip-flops and
+1,347 µm² from the block, which ``make synth`` now counts at 138,220
+flip-flops and 206,972 µm² (35,566 µm² in 282 RAM macros):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Flip-flops before
+     - Flip-flops after
+     - Area before (µm²)
+     - Area after (µm²)
+   * - ``eul_csr``
+     - 4,250
+     - 4,030
+     - 5,044.0
+     - 3,730.4
+   * - ``eul_bdt``
+     - 2,427
+     - 2,147
+     - 5,148.6
+     - 5,047.7
+   * - ``eul_trk``
+     - 4,562
+     - 4,562
+     - 8,626.2
+     - 8,654.8
+   * - ``eul_gdl``
+     - 23,982
+     - 23,982
+     - 47,044.4
+     - 47,047.2
+   * - block
+     - 138,720
+     - 138,220
+     - 208,319.2
+     - 206,972.1
+
+In ``eul_csr`` the bank words store only their implemented bits, which
+removes the 82 flip-flops that held constant zeros (one per partly
+implemented word and bank), and the requests to the three tables, the rate
+counters and the spy window share one request register set, which removes
+138 more. Most of the area comes from the bank read select, which now sees
+the unimplemented bits as constants. ``eul_bdt`` reads the e/gamma and tau
+features from the sorted lists and holds only the muon features and one
+bank bit, 280 flip-flops fewer. ``eul_trk`` and ``eul_gdl`` keep their
+flip-flops. Their area moves by less than 0.4%, as unchanged units such as
+``eul_cal`` (+47 µm²) also do between two runs. ``eul_spy`` maps to the
+same netlist as before its assertions and size parameter were added.
 
 The engine pair slots are the first place to look for a saving. Streaming
 the pairs of a condition over two engine cycles, or sharing the window

@@ -107,10 +107,10 @@ Targets not yet met or not yet measured
   slack of the routed units. The full unit has not been routed.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
-  by ``make synth``. The block total (138,720, with pair conditions,
+  by ``make synth``. The block total (138,220, with pair conditions,
   rate counters, the taus, the track vertex and isolation, the
   boosted-tree score and the spy and playback buffers) is under the limit
-  by 11,280. ``eul_spy`` takes 107 of its 1,500 and 12,949 of its
+  by 11,780. ``eul_spy`` takes 107 of its 1,500 and 12,949 of its
   13,000 µm², 51 µm² under its share, and its changes to ``eul_lnk`` and
   ``eul_csr`` took 220 of the 846 flip-flops left of the decision, readout
   and register share.

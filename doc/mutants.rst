@@ -388,8 +388,25 @@ two in control and two in data lines, with ``spy_limits`` (control) and
 ``spy_round_trip`` (data) as the named tests of the unit. The table was
 committed before any run, and the lines of ``eul_spy`` then moved when its
 write data and read schedule changed, so the line numbers of ``m46`` to
-``m48`` were set by hand to the lines that hold the same text. Of the 45
-active rows, 24 are in control and 21 in data lines.
+``m48`` were set by hand to the lines that hold the same text.
+
+The review of the RTL before the last release split ``eul_csr`` and
+``eul_trk`` and moved the table-access answer of ``eul_gdl`` and
+``eul_bdt`` into ``eul_gdl_word``. Four draws then took two rows each from
+the lines that this work added or changed since ``e91fd0e``
+(``--since e91fd0e``): seed 32 from ``eul_trk`` (with ``eul_trk_vtx``,
+``m50`` and ``m51``), seed 33 from ``eul_bdt`` (``m52`` and ``m53``), seed
+34 from ``eul_gdl`` (``m54`` and ``m55``, both in the access decode of
+``eul_gdl.sv``) and seed 35 from ``eul_csr`` (``m56`` and ``m57``, both in
+``eul_csr_regs.sv``). Each draw was committed before its rows ran. The
+peak compare of the vertex is now one function, so the line of ``m38`` is
+gone and the row was removed. The lines of ``m07``, ``m21``, ``m30``,
+``m39``, ``m15``, ``m24``, ``m18`` and ``m42`` to ``m49`` moved and were
+set by hand to the lines that hold the same text, ``m40`` and ``m41`` in
+``eul_trk_vtx.sv``. ``m44`` now changes the load of the one bank register
+that is left of the e/gamma hold of ``eul_bdt``, and its proof was reworked
+(Proofs under the input rules of a unit). Of the 52 active rows, 28 are in
+control and 24 in data lines.
 
 The track change moved the window bounds and the window test of
 ``eul_trk`` into the functions ``make_window`` and ``in_window``, which
@@ -507,7 +524,7 @@ Every mutant that survived its first test was resolved as follows.
        category only when ``assoc_match`` is set (``trk_iso`` runs with
        association off)
    * - ``m41``
-     - reset value of ``zrow_first_q`` in ``eul_trk`` set to 1, which loads
+     - reset value of ``zrow_first_q`` in ``eul_trk_vtx`` set to 1, which loads
        the vertex window sums instead of adding in the first cycle after
        reset
      - waived, see the table note
@@ -526,15 +543,25 @@ Every mutant that survived its first test was resolved as follows.
        register holds the same bank from the second cycle after the list
        on, and it is read only as the bank of the row reads from the third
        cycle after the list
+   * - ``m56``
+     - the buffer-clearing bit of ``SPY_STATUS`` read at bit 5 instead of
+       bit 4 (``eul_csr_regs``)
+     - named test set to ``spy_first_cycle``, which reads ``SPY_STATUS``
+       while the buffer clears after reset; the fault survived ``swap/1``
+   * - ``m57``
+     - ``EVENT_CNT`` dropped from the read data of the global registers
+       (``eul_csr_regs``)
+     - named test set to ``rates``, which reads ``EVENT_CNT`` after accepts; the
+       fault survived ``swap/1``
 
 The three new tests are in ``dv/tb/tests_mutants.cpp`` and in the
 regression list. Each passes on the unmutated design and fails on its
 mutant. ``m14`` rests on the timing between ``eul_gdl`` and ``eul_tcs``,
 which a proof on one unit cannot see, so it is waived and not proved.
-``m41`` rests on the row-stream rules at the input of ``eul_trk``. No miter
-of ``eul_trk`` under those rules, like ``muo_equiv`` for ``eul_muo``, was
-written, so it is waived, and the table now holds the two waivers that the
-requirements allow.
+``m41`` rests on the row-stream rules at the input of ``eul_trk``, which
+``eul_trk_vtx`` receives unchanged. No miter of ``eul_trk_vtx`` under those
+rules, like ``muo_equiv`` for ``eul_muo``, was written, so it is waived,
+and the table holds the two waivers that the requirements allow.
 
 ``m16`` was first proved with the ``sat`` strategy of ``eqy``, which
 passes every partition that holds a register (see Proofs with eqy), so its
