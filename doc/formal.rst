@@ -418,6 +418,11 @@ load average of 14 to 25. SymbiYosys gives their processor time as 88 s,
 40 s, 282 s and 70 s.
 The ``spy_run`` row was measured by ``make formal-spy_run`` with a load
 average of 12, and SymbiYosys gives its processor time as 1 s.
+After the split of ``eul_csr``, whose bank words now store only their
+implemented bits, ``csr_copy`` and ``csr_swap`` follow its registers to
+their new places, and ``make formal FORMAL_JOBS=4`` passes all 14 proofs
+beside a layout and a synthesis run (``csr_copy`` 50 s, ``csr_swap`` 10 s,
+``swap_cal_copy`` 153 s). The table keeps the times of the earlier runs.
 
 .. list-table::
    :header-rows: 1

@@ -145,13 +145,13 @@ tables and of the changed units, and `smoke` on the whole netlist.
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed of `eg_efficiency` | 95% | `make test` |
 | line and branch coverage after exclusions | 99.9% of lines (1,020/1,021) and 100.0% of branches (1,212/1,212), every unit at 90% or above (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
 | cover points of the test plan | 147 of 147 hit | all hit | `make coverage` |
-| formal proofs | @FORMAL@ (`doc/formal.rst`) | all pass | `make formal` |
+| formal proofs | 14 of 14 pass, 13 by k-induction, among them the spy run at two lanes (`spy_run`), and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | @MUT@ (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
 | CI run | @CI@ | under an hour on two cores, aim half an hour | `.ci/run` |
-| flip-flops outside RAM macros | @FF@ | under 150,000 | `make synth` |
-| area | @AREA@ | least area | `make synth` |
-| later features against their shares | @SHARES@ (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
-| setup at 2.5 ns before placement, data pins only | @SLACK@ | 400 MHz | `make synth` |
+| flip-flops outside RAM macros | 138,220 (138,720 before the review of the RTL removed the constant bank flip-flops of `eul_csr`, its repeated request registers and three feature holds of `eul_bdt`) | under 150,000 | `make synth` |
+| area | 206,972 µm² (171,406 µm² of standard cells and 35,566 µm² in 282 RAM macros) | least area | `make synth` |
+| later features against their shares | taus 8,659 flip-flops and 9,441 µm², track vertex and isolation 1,767 and 5,700 µm² (over its area share, listed), `eul_bdt` 2,147 and 5,048 µm², `eul_spy` 107 and 12,949 µm² (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
+| setup at 2.5 ns before placement, data pins only | met by every unit, least slack 821 ps (`eul_spy`, lane timebase to the status tiles) | 400 MHz | `make synth` |
 | setup and hold at 2.5 ns, routed | every unit and sorter shape routed clean at both corners on the RTL of the feature that last changed it, whole or at the reduced sizes of `doc/timing.rst`, except the runs listed under Release | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
 | gate level, one unit's netlist at a time | `smoke` or the feature's own test and the reset check from X pass with each unit's netlist in place of its RTL, on the RTL of the feature that last changed it, except the runs listed under Release (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
 | gate level, whole netlist | reset from X passes on the netlist of release 1.0; `smoke` on the whole netlist has not finished (`doc/gate_level.rst`) | one top-level test passes and reset from X leaves every control output known | `make gls-reset`, `make gls` |
