@@ -683,6 +683,21 @@ the lane timebase into a lane's phase marks. A reduced run that leaves
 the ports of the lanes not built off the die, or a larger die, has not been
 tried.
 
+Review of the RTL
+~~~~~~~~~~~~~~~~~
+
+The review of the RTL before the last release changed ``eul_csr`` (split
+into ``eul_csr`` and ``eul_csr_regs``, bank words of implemented bits only,
+one request register set), ``eul_trk`` (vertex finder in ``eul_trk_vtx``,
+peak compare written once), ``eul_bdt`` (no e/gamma, tau and second muon
+holds), the table-access answer of ``eul_gdl`` and ``eul_bdt`` (now
+``eul_gdl_word``) and a constant of ``eul_daq``. None of these units has
+been taken through the flow again on its new text, so their rows under
+Routed results are those of the text before the review. ``eul_gdl_tbl`` is
+unchanged. ``eul_srt`` and ``eul_spy`` gained assertions and ``eul_spy`` a
+size parameter for its proof, and ``make synth-unit UNIT=eul_spy`` gives
+the same netlist as before.
+
 Results after global route
 --------------------------
 
