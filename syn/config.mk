@@ -34,11 +34,6 @@ export ADDITIONAL_LIBS = $(foreach m,$(EUL_MACROS),$(PLATFORM_DIR)/lib/NLDM/$(m)
 HALO_eul_gdl_tbl = 6 6
 HALO_eul_gdl = 6 6
 HALO_eul_cal = 4 4
-# eul_spy places 42 tall register files with their pins on one long side,
-# and the lane words, the played words and the read data of every tile
-# cross the channels between them. With 4 um halos global routing did not
-# converge, so the channels are 20 um wide across the pin sides.
-HALO_eul_spy = 10 4
 export MACRO_PLACE_HALO = $(or $(HALO_$(UNIT)),2 2)
 # Rows end 2 um from a macro. In eul_cal and eul_gdl they end at the macro
 # halo instead, so that no channel between macros holds a row. With 2 um,
@@ -95,13 +90,29 @@ UTILIZATION_eul_cal = 30
 UTILIZATION_eul_sum = 20
 UTILIZATION_eul_muo = 30
 UTILIZATION_eul_gdl_pair = 30
-# eul_spy did not converge in global routing at 40 or 25 percent
-UTILIZATION_eul_spy = 20
 # the reduced eul_gdl was given room for the 80 register files of its two
 # tables (6.08 x 16.8 um each, with 6 um halos, about 41,600 um2); its flat
 # netlist keeps 24 of them, those whose read data is used
 UTILIZATION_eul_gdl = 20
+
+# eul_spy places 42 tall register files with every pin on one long side, and
+# the lane words, the played words and the read data of every tile leave
+# through the channel beside the pins. Placed by the macro placer, the tiles
+# left the channels too narrow for detailed routing even at 20 percent and
+# 20 um across the pin sides, so its own floorplan gives every facing pair a
+# 28 um channel that is open at both ends. The die holds two rows of 11
+# slots 45.7 um apart with 12 um of margin, and a 27 um band between the
+# rows.
+DIE_AREA_eul_spy = 0 0 530.496 125.28
+CORE_AREA_eul_spy = 2.16 2.16 528.336 123.12
+FLOORPLAN_TCL_eul_spy = $(EUL_ROOT)/syn/eul_spy_floorplan.tcl
+ifneq ($(DIE_AREA_$(UNIT)),)
+export DIE_AREA = $(DIE_AREA_$(UNIT))
+export CORE_AREA = $(CORE_AREA_$(UNIT))
+export MACRO_PLACEMENT_TCL = $(FLOORPLAN_TCL_$(UNIT))
+else
 export CORE_UTILIZATION := $(or $(UTILIZATION_$(UNIT)),40)
+endif
 
 # The reduced eul_lnk keeps the 12,521 ports of the full unit, the lane
 # words and playback words of the spy buffer included, and 5,460 of them are
