@@ -147,4 +147,5 @@ HOLD_MARGIN_eul_gdl_tbl = 45
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_MARGIN_$(UNIT)),15)
 
 export PLACE_DENSITY = 0.60
-export NUM_CORES := $(shell nproc)
+# a run beside other builds can set fewer in the environment
+export NUM_CORES ?= $(shell nproc)
