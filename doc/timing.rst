@@ -579,8 +579,8 @@ gate-level builds beside each other:
        12.2 GB
    * - ``eul_spy``
      - ``make pnr UNIT=eul_spy``
-     - global routing converged at the fourth setting (below); detailed
-       routing had not finished when this was written
+     - routed with no DRC violation and no unrouted net in its fifth run,
+       on its own floorplan (below); setup at WC misses by 8.33 ps
    * - ``eul_lnk``, reduced
      - ``make pnr UNIT=eul_lnk RUN=eul_lnk_reduced PARAMS="NumBuiltLanes 16"``
      - global routing did not converge in four pin settings (below)
@@ -620,6 +620,10 @@ its settings:
      - 20 percent, 10 um halos across the pin sides (``HALO_eul_spy 10
        4``), sparse rail cuts, second RTL
      - 164 and 8 after 5 and 10, then none
+   * - 5
+     - own floorplan, row tiles in facing pairs with 28 um channels, die of
+       530.5 by 125.3 um, sparse rail cuts, RTL of the release
+     - converged
 
 The congestion of the first three runs sat in the channels beside the pin
 sides of the tiles, where each tile's 200 pins on M4 leave horizontally,
@@ -630,14 +634,38 @@ cycle late. The second RTL differs from the one on main only by a
 cleanup that removed a flip-flop which copied another.
 
 The detailed route of run 4 ended its first pass with 16,453 violations
-and its second with 4,831, at a peak of 14.9 GB, and was in its third pass
-after 1 h 28 min when this was written, beside the last run of the reduced
+and its second with 4,831, at a peak of 14.9 GB, and did not finish. It
+was in its third pass after 1 h 28 min, beside the last run of the reduced
 ``eul_lnk``, gate-level builds and a two-core ``.ci/run``. There is
-therefore no routed result of ``eul_spy``: ``make pnr-report`` has no row
-for it, and its setup and hold after routing are not known. Its worst path
+therefore no routed result of ``eul_spy`` from run 4. Its worst path
 in ``make synth``, from the lane timebase through a lane's taking-part bit
 into the write data of the status tiles, has 821 ps of slack before
 placement. Run 4 has 39,097 instances after placement resizing.
+
+Run 5 places the tiles by its own floorplan (``syn/eul_spy_floorplan.tcl``,
+with ``DIE_AREA`` and ``CORE_AREA`` in ``syn/config.mk`` instead of a
+utilization). The 42 row tiles stand in two rows of facing pairs, the left
+tile of each pair mirrored, so that the pins of both tiles open onto one
+28 um channel that runs from the die edge to a 27 um band between the rows,
+where the control logic and the two status tiles sit. The die is 530.5 by
+125.3 um. Global routing converged, and detailed routing ended its passes
+with 16,078, 4,602, 4,206, 733, 8, 8 and 0 violations, in 1 h 40 min at a
+peak of 13.7 GB on three cores, beside simulation, synthesis and gate-level
+builds. The whole flow took about 2 h.
+
+``make pnr-report`` on run 5 gives 50,017 instances, 4,171.1 µm² of standard
+cells and 12,001.9 µm² of macros, no DRC violation and no unrouted net, hold
+slack of +13.55 ps at BC and +90.07 ps at WC, and setup slack of -8.33 ps
+at WC, so the report fails on setup. The failing path starts at the window
+request ``req_i`` (750 ps of input delay by the constraints), decodes the
+word and lane of a window write and reaches the write data of row tile 38
+through the keep-or-fresh select. Hold repair put four ``HB4xp67`` buffers
+(about 440 ps) on the same path, because the write data pins of the tiles
+have a 50 ps hold time. The next path has +21.8 ps. The fix belongs in the
+RTL: the window's word and lane selects can be registered inside
+``eul_spy`` a cycle before the row write, because a window access waits
+several cycles for its row anyway. That change, and a run on it, have not
+been made.
 
 The reduced ``eul_lnk`` keeps every port of the full unit, now 12,521 with
 the lane words out and the playback inputs, and 5,460 of them are the
