@@ -68,13 +68,15 @@ Targets not yet met or not yet measured
   ``eul_cal``, ``eul_gdl``) were stopped by the kernel for memory beside
   other routes and were started again. A denser pin
   placement, which would allow smaller dies, has not been tried.
-* ``eul_spy`` has no routed result. Global routing did not converge at
-  40, 25 and 20 percent utilization with 2 and 4 um halos (734 overflowing
-  cells at the end of the third run), and converged at 20 percent with
-  10 um halos across the pin sides of its 42 tall register files. The
-  detailed route of that run had 4,831 violations after its second pass,
-  at 14.9 GB, and had not finished when this was written
-  (``doc/timing.rst``). Its setup and hold after routing are not known.
+* ``eul_spy`` misses setup at WC by 8.33 ps after routing. On its own
+  floorplan, with the row tiles in facing pairs around 28 um channels, it
+  routes with no DRC violation and no unrouted net and meets hold at both
+  corners (+13.55 ps at BC), after four earlier runs that did not route
+  (``doc/timing.rst``). The failing path runs from the window request
+  through the word and lane decode of a window write into the write data of
+  a row tile, with about 440 ps of hold buffers on it. Registering the
+  window selects a cycle earlier inside ``eul_spy`` would fix it, and has
+  not been done. The detailed route peaked at 13.7 GB.
 * The reduced ``eul_lnk`` (``NumBuiltLanes 16``) has not been routed with
   the spy ports. It keeps the 12,521 ports of the full unit, 5,460 of them
   constant outputs of the lanes not built, and global routing did not
