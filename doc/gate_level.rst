@@ -382,6 +382,42 @@ playback selects, which follow the mode register of ``eul_csr`` around it.
      - 2 min 30 s, 1 min 30 s
      - 1.75 GB
 
+After the review of the RTL, the four units whose netlists it changed were
+run with a test that exercises the change, one after another beside a
+layout and a two-core ``.ci/run``: ``make gls GLS_UNIT=<unit>
+GLS_TEST=<test>`` (seed 1) and ``make gls-reset GLS_UNIT=<unit>``.
+``bdt_random`` loads random tree tables, so the netlist of ``eul_bdt`` now
+computes scores from -32,768 to 32,752 instead of the 0 of the cleared
+tables in ``smoke``. ``csr_map`` walks the register map in both banks and
+the table words, ``trk_vertex`` places vertices and pile-up tracks, and
+``bdt_random`` runs the 29-beat records through ``eul_daq``. Each passed
+with no mismatch and no assertion, and each reset check passed. The peak
+memory is that of the whole ``make`` step.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Test, reset check
+     - Build and test, reset check
+     - Peak memory
+   * - ``eul_bdt``
+     - ``bdt_random`` pass (3,475 decisions, 410 records), pass
+     - 4 min 12 s, 9 s
+     - 0.79 GB
+   * - ``eul_csr``
+     - ``csr_map`` pass (6,237 decisions), pass
+     - 5 min 4 s, 11 s
+     - 0.70 GB
+   * - ``eul_trk``
+     - ``trk_vertex`` pass (671 decisions, 164 records), pass
+     - 4 min 4 s, 16 s
+     - 1.61 GB
+   * - ``eul_daq``
+     - ``bdt_random`` pass (3,475 decisions, 410 records), pass
+     - 2 min 34 s, 7 s
+     - 0.72 GB
+
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the
 preparation above, and has not been run again on the units that the taus
