@@ -343,15 +343,17 @@ Verification gaps
 Sign-off runs
 -------------
 
-* With the boosted-tree score, the reduced whole ``eul_gdl`` was not
-  routed again. Its detailed route (about 14 GB) did not fit beside that of
-  ``eul_bdt`` in the machine's memory and was held before it started
-  (``doc/timing.rst``), and it was not started again with the spy buffer,
-  whose layouts took the machine. Its routed result is that of the RTL
-  before the score. ``eul_csr``, which was not routed with the score
-  either, is routed clean with the score and the spy buffer. ``eul_gdl`` was not checked at gate
-  level with the score either, and ``eul_bdt``'s netlist was run at gate
-  level with ``smoke`` only, whose tree tables are those cleared at reset.
+* The reduced whole ``eul_gdl`` has not been routed since the taus and the
+  score. Its detailed route (about 14 GB) did not fit beside the other
+  layouts in the machine's memory (``doc/timing.rst``), so its routed result
+  is that of the RTL before the taus.
+* ``eul_csr``, ``eul_trk``, ``eul_bdt``, ``eul_daq`` and the table-access
+  answer of ``eul_gdl`` were changed by the review of the RTL and have not
+  been routed again, so their routed results are those of the text before
+  it. Their netlists pass at gate level with a test that exercises the
+  change (``doc/gate_level.rst``).
+* The reduced ``eul_lnk`` keeps every port of the full unit, and a reduced
+  run with the ports of the built lanes only has not been routed.
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the
