@@ -352,8 +352,6 @@ Sign-off runs
   been routed again, so their routed results are those of the text before
   it. Their netlists pass at gate level with a test that exercises the
   change (``doc/gate_level.rst``).
-* The reduced ``eul_lnk`` keeps every port of the full unit, and a reduced
-  run with the ports of the built lanes only has not been routed.
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the
