@@ -631,8 +631,18 @@ removed) in 918 s of wall time. The cold base build of the top-level
 harness took 216 s, and ``m16``, ``m09`` and ``m33`` took 268 s, 478 s and
 241 s.
 
-The times of the ``eul_trk`` rows below are those of the first run with the
-track rows, apart from ``m39``, whose time is that of the last ``.ci/run``.
+After the review of the RTL, ``m18``, ``m56`` and ``m57`` were first run by
+hand with ``run.py --rows``. ``m56`` and ``m57`` survived ``swap/1``, their
+tests were set by hand, and both were then killed. ``make mutants`` in the
+two-core ``.ci/run`` of the final tree, on a clean clone with a cold
+compiler cache beside a layout, a synthesis run and gate-level builds,
+ended with 46 killed, 4 equivalent, 0 survived and 2 waived, with 5 rows
+removed, in 1,337 s. Its base build of the top-level harness took 403 s.
+
+The times of the ``eul_trk`` rows ``m38`` to ``m41`` below are those of the
+first run with the track rows, apart from ``m39``, whose time is that of an
+earlier ``.ci/run``. The times of ``m50`` to ``m57`` are those of the last
+``.ci/run``.
 
 .. list-table::
    :header-rows: 1
@@ -911,8 +921,8 @@ track rows, apart from ``m39``, whose time is that of the last ``.ci/run``.
      - data
      - ``wrong_bit``
      - ``trk_iso/1``
-     - killed
-     - 8
+     - removed (line gone)
+     - -
    * - ``m39``
      - ``eul_trk``
      - data
@@ -990,3 +1000,59 @@ track rows, apart from ``m39``, whose time is that of the last ``.ci/run``.
      - ``spy_first_cycle/1``
      - killed by hand (survived ``spy_limits/1`` first, 31 s)
      - -
+   * - ``m50``
+     - ``eul_trk``
+     - data
+     - ``invert``
+     - ``trk_iso/1``
+     - killed
+     - 8
+   * - ``m51``
+     - ``eul_trk``
+     - control
+     - ``invert``
+     - ``trk_vertex/1``
+     - killed
+     - 7
+   * - ``m52``
+     - ``eul_bdt``
+     - data
+     - ``swap``
+     - ``bdt_random/1``
+     - killed
+     - 74
+   * - ``m53``
+     - ``eul_bdt``
+     - control
+     - ``drop``
+     - ``bdt_random/1``
+     - killed
+     - 71
+   * - ``m54``
+     - ``eul_gdl``
+     - control
+     - ``drop``
+     - ``gdl/1``
+     - killed
+     - 52
+   * - ``m55``
+     - ``eul_gdl``
+     - data
+     - ``swap``
+     - ``gdl/1``
+     - killed
+     - 54
+   * - ``m56``
+     - ``eul_csr``
+     - data
+     - ``wrong_bit``
+     - ``spy_first_cycle/1``
+     - killed (survived ``swap/1`` first)
+     - 47
+   * - ``m57``
+     - ``eul_csr``
+     - control
+     - ``drop``
+     - ``rates/1``
+     - killed (survived ``swap/1`` first)
+     - 19
