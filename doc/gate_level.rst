@@ -418,6 +418,17 @@ memory is that of the whole ``make`` step.
      - 2 min 34 s, 7 s
      - 0.72 GB
 
+``eul_gdl``, last run at gate level before the taus, was run on the final
+RTL, with the tau list, the score condition and the shared table-access
+answer, in the same way with ``GLS_MEM_KB=9000000``. Its build in blocks
+and ``smoke`` took 14 min 16 s at a peak of 6.9 GB. On that build
+``smoke`` (336 decisions, 82 records), ``tau_menus`` (619 decisions, 127
+records, tau count conditions), ``bdt_score_cond`` (2,488 decisions, 395
+records, score conditions), ``pairs`` (1,304 decisions, 336 records) and
+``csr_map`` (6,237 decisions, the condition and algorithm table words read
+and written through the shared answer) pass with no mismatch and no
+assertion, and the reset check passes (69 s, 3.8 GB).
+
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the
 preparation above, and has not been run again on the units that the taus

@@ -154,5 +154,5 @@ netlist.
 | later features against their shares | taus 8,659 flip-flops and 9,441 µm², track vertex and isolation 1,767 and 5,700 µm² (over its area share, listed), `eul_bdt` 2,147 and 5,048 µm², `eul_spy` 107 and 12,949 µm² (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
 | setup at 2.5 ns before placement, data pins only | met by every unit, least slack 821 ps (`eul_spy`, lane timebase to the status tiles) | 400 MHz | `make synth` |
 | setup and hold at 2.5 ns, routed | every unit and sorter shape routed clean at both corners, whole or at the reduced sizes of `doc/timing.rst`, on the RTL before the review of the RTL, except the runs listed under Release; `eul_spy` routed with no DRC violation, hold met, setup -8.33 ps at WC | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
-| gate level, one unit's netlist at a time | `smoke` or a test of the latest change and the reset check from X pass with each unit's netlist in place of its RTL, on the RTL that last changed it: `eul_bdt` and `eul_daq` with `bdt_random`, `eul_csr` with `csr_map`, `eul_trk` with `trk_vertex`, `eul_gdl` with @GDL@ (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
+| gate level, one unit's netlist at a time | `smoke` or a test of the latest change and the reset check from X pass with each unit's netlist in place of its RTL, on the RTL that last changed it: `eul_bdt` and `eul_daq` with `bdt_random`, `eul_csr` with `csr_map`, `eul_trk` with `trk_vertex`, `eul_gdl` with `smoke`, `tau_menus`, `bdt_score_cond`, `pairs` and `csr_map` (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
 | gate level, whole netlist | reset from X passes on the netlist of release 1.0; `smoke` on the whole netlist has not finished (`doc/gate_level.rst`) | one top-level test passes and reset from X leaves every control output known | `make gls-reset`, `make gls` |
