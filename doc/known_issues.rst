@@ -12,11 +12,14 @@ of the requirements is left unbuilt.
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* ``.ci/run`` with the spy and playback buffer took 46 min 52 s on two
-  cores with a cold compiler cache, beside two layouts and gate-level
-  builds, of which ``make mutants`` took 1,455 s. It is under the hour of
-  the requirements and over the half hour aimed at. The ten spy tests add
-  23 runs of 4 to 47 s each to ``make test``.
+* ``.ci/run`` of the present tree took 42 min 4 s on two cores
+  (``taskset -c 0,1``) with a cold compiler cache and an empty HOME, beside
+  the end of a layout, a synthesis run and gate-level builds, of which
+  ``make mutants`` took 1,337 s (403 s of it the cold base build of its
+  harness). It is under the hour of the requirements and over the half hour
+  aimed at. With the spy and playback buffer it took 46 min 52 s beside two
+  layouts. It has not been measured with nothing else running, and no
+  reduction of it has been made.
 * 400 MHz is not demonstrated for the whole block as one placed design.
   ``make synth`` times the data pins of the netlist before placement.
   Recovery and removal at the reset pins are not timed there, and every net
@@ -178,9 +181,9 @@ Targets not yet met or not yet measured
   RTL (``GLS_UNIT=<unit>``), and that is the release figure. The reset
   check from X passes on the whole netlist.
 * Every unit run of ``smoke`` uses the netlist built in hierarchical
-  blocks. ``eul_gdl`` passed only with ``GLS_MEM_KB`` raised to 8,000,000,
-  because the Verilator run of its own top takes 6.7 GB for reasons not
-  found. The unit reset checks, but that of ``eul_tcs``, were run on the
+  blocks. ``eul_gdl`` passes only with ``GLS_MEM_KB`` raised (8,000,000,
+  and 9,000,000 on the present RTL), because the Verilator run of its own
+  top takes 6.7 to 6.9 GB for reasons not found. The unit reset checks, but that of ``eul_tcs``, were run on the
   netlists as Yosys wrote them, before the blocks, and have not been run
   again.
 * The reset check drives a generic stimulus, so some control outputs stay
