@@ -537,7 +537,10 @@ of a crossing.
 The condition rows are read in phases 0 to 7 of the crossing's table read,
 and the algorithm rows two cycles later. An APB access waits for a cycle in
 which the pipeline does not read its table, reads the row, and writes it
-back with the one word replaced through the write port. The copy after a
+back with the one word replaced through the write port. The word selects,
+the read merge and the registered answer of such an access are one module,
+``eul_gdl_word``, which ``eul_gdl`` uses for both tables and ``eul_bdt`` for
+its tree table. The copy after a
 swap writes each row that the pipeline reads into the other bank, also
 through the write port.
 
