@@ -622,7 +622,8 @@ its settings:
      - 164 and 8 after 5 and 10, then none
    * - 5
      - own floorplan, row tiles in facing pairs with 28 um channels, die of
-       530.5 by 125.3 um, sparse rail cuts, RTL of the release
+       530.5 by 125.3 um, sparse rail cuts, RTL before the assertions of
+       the spy proof, whose netlist is the same
      - converged
 
 The congestion of the first three runs sat in the channels beside the pin
