@@ -76,10 +76,9 @@ Targets not yet met or not yet measured
   routes with no DRC violation and no unrouted net and meets hold at both
   corners (+13.55 ps at BC), after four earlier runs that did not route
   (``doc/timing.rst``). The failing path runs from the window request
-  through the word and lane decode of a window write into the write data of
-  a row tile, with about 440 ps of hold buffers on it. Registering the
-  window selects a cycle earlier inside ``eul_spy`` would fix it, and has
-  not been done. The detailed route peaked at 13.7 GB.
+  through the window decode into the write data of a row tile, with about
+  650 ps of hold buffers on it. Registering the window request inside
+  ``eul_spy`` before it fans out would fix it, and has not been done. The detailed route peaked at 13.7 GB.
 * The reduced ``eul_lnk`` (``NumBuiltLanes 16``) has not been routed with
   the spy ports. It keeps the 12,521 ports of the full unit, 5,460 of them
   constant outputs of the lanes not built, and global routing did not

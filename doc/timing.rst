@@ -650,7 +650,7 @@ tile of each pair mirrored, so that the pins of both tiles open onto one
 28 um channel that runs from the die edge to a 27 um band between the rows,
 where the control logic and the two status tiles sit. The die is 530.5 by
 125.3 um. Global routing converged, and detailed routing ended its passes
-with 16,078, 4,602, 4,206, 733, 8, 8 and 0 violations, in 1 h 40 min at a
+with 16,078, 4,602, 4,206, 733, 161, 44, 9, 8, 8 and 0 violations, in 1 h 40 min at a
 peak of 13.7 GB on three cores, beside simulation, synthesis and gate-level
 builds. The whole flow took about 2 h.
 
@@ -658,14 +658,15 @@ builds. The whole flow took about 2 h.
 cells and 12,001.9 µm² of macros, no DRC violation and no unrouted net, hold
 slack of +13.55 ps at BC and +90.07 ps at WC, and setup slack of -8.33 ps
 at WC, so the report fails on setup. The failing path starts at the window
-request ``req_i`` (750 ps of input delay by the constraints), decodes the
-word and lane of a window write and reaches the write data of row tile 38
-through the keep-or-fresh select. Hold repair put four ``HB4xp67`` buffers
-(about 440 ps) on the same path, because the write data pins of the tiles
-have a 50 ps hold time. The next path has +21.8 ps. The fix belongs in the
-RTL: the window's word and lane selects can be registered inside
-``eul_spy`` a cycle before the row write, because a window access waits
-several cycles for its row anyway. That change, and a run on it, have not
+request ``req_i`` (750 ps of input delay by the constraints) and reaches the
+write data of row tile 38 through the window decode and the keep-or-fresh
+select. Hold repair put six ``HB4xp67`` buffers (about 650 ps at WC) on the
+same path, because the minimum input delay of 300 ps is short against the
+50 ps hold time of the tiles' write data pins and the clock latency at BC.
+It is the only failing endpoint, and the next has +21.8 ps. The fix belongs
+in the RTL: the window request (its select and write data) can be
+registered inside ``eul_spy`` before it fans out to the lane selects,
+because a window access waits several cycles for its row anyway. That change, and a run on it, have not
 been made.
 
 The reduced ``eul_lnk`` keeps every port of the full unit, now 12,521 with
