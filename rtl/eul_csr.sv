@@ -123,11 +123,11 @@ module eul_csr
   logic [31:0] bank_rdata;
   logic [31:0] rdata;
   logic to_regs;
-  // request targets: cal, gdl and bdt tables, rate counters, spy window
-  logic [4:0] to_req;
-  logic [4:0] req_q;
-  logic [4:0] ack;
-  logic [4:0][31:0] rsp_rdata;
+  logic start_table;
+  logic [NumReqTargets-1:0] to_req;
+  logic [NumReqTargets-1:0] req_q;
+  logic [NumReqTargets-1:0] ack;
+  logic [NumReqTargets-1:0][31:0] rsp_rdata;
   logic answer;
   logic [31:0] answer_rdata;
 
@@ -139,11 +139,17 @@ module eul_csr
   // read goes out at once, because the counters return the count as of that cycle and wait
   // for the clear after reset themselves. Table and spy window accesses are held back until
   // the clears after reset are over, so that a clear cannot overwrite them.
-  assign to_req = {
-    start_access && is_spy_window && !access_err && !spy_status_i.clearing,
-    start_access && is_rate && !access_err,
-    {3{start_access && !access_err && tables_ready_i}} & {is_bdt_tbl, is_gdl_tbl, is_cal_tbl}
-  };
+  assign start_table = start_access && !access_err && tables_ready_i;
+
+  always_comb begin
+    to_req = '0;
+    to_req[ReqCalTbl] = start_table && is_cal_tbl;
+    to_req[ReqGdlTbl] = start_table && is_gdl_tbl;
+    to_req[ReqBdtTbl] = start_table && is_bdt_tbl;
+    to_req[ReqRate] = start_access && is_rate && !access_err;
+    to_req[ReqSpy] = start_access && is_spy_window && !access_err && !spy_status_i.clearing;
+  end
+
   assign to_regs = start_access && (access_err || !(is_table || is_rate || is_spy_window));
 
   // the request path, shared by the targets: the request is held until its target
@@ -154,12 +160,19 @@ module eul_csr
   logic [TblAddrW-1:0] req_addr_q;
   logic [31:0] req_wdata_q;
 
-  assign ack = {
-    spy_rsp_i.ack, rate_rsp_i.ack, bdt_tbl_rsp_i.ack, gdl_tbl_rsp_i.ack, cal_tbl_rsp_i.ack
-  };
-  assign rsp_rdata = {
-    spy_rsp_i.rdata, rate_rsp_i.rdata, bdt_tbl_rsp_i.rdata, gdl_tbl_rsp_i.rdata, cal_tbl_rsp_i.rdata
-  };
+  always_comb begin
+    ack[ReqCalTbl] = cal_tbl_rsp_i.ack;
+    ack[ReqGdlTbl] = gdl_tbl_rsp_i.ack;
+    ack[ReqBdtTbl] = bdt_tbl_rsp_i.ack;
+    ack[ReqRate] = rate_rsp_i.ack;
+    ack[ReqSpy] = spy_rsp_i.ack;
+    rsp_rdata[ReqCalTbl] = cal_tbl_rsp_i.rdata;
+    rsp_rdata[ReqGdlTbl] = gdl_tbl_rsp_i.rdata;
+    rsp_rdata[ReqBdtTbl] = bdt_tbl_rsp_i.rdata;
+    rsp_rdata[ReqRate] = rate_rsp_i.rdata;
+    rsp_rdata[ReqSpy] = spy_rsp_i.rdata;
+  end
+
   assign answer = |(req_q & ack);
 
   always_comb begin
@@ -168,7 +181,7 @@ module eul_csr
     end
     rdata = reg_rdata | ({32{is_shadow || is_active}} & bank_rdata);
     answer_rdata = '0;
-    for (int t = 0; t < 5; t++) begin
+    for (int t = 0; t < NumReqTargets; t++) begin
       answer_rdata |= {32{req_q[t] && !req_we_q}} & rsp_rdata[t];
     end
   end
@@ -195,20 +208,20 @@ module eul_csr
 
   always_comb begin
     cal_tbl_req_o = '{
-        req: req_q[0],
+        req: req_q[ReqCalTbl],
         bank: req_bank_q,
         we: req_we_q,
         addr: req_addr_q,
         wdata: req_wdata_q
     };
     gdl_tbl_req_o = cal_tbl_req_o;
-    gdl_tbl_req_o.req = req_q[1];
+    gdl_tbl_req_o.req = req_q[ReqGdlTbl];
     bdt_tbl_req_o = cal_tbl_req_o;
-    bdt_tbl_req_o.req = req_q[2];
-    rate_req_o = req_q[3];
+    bdt_tbl_req_o.req = req_q[ReqBdtTbl];
+    rate_req_o = req_q[ReqRate];
     rate_word_o = req_addr_q[RateWordW-1:0];
     spy_req_o = '{
-        req: req_q[4],
+        req: req_q[ReqSpy],
         we: req_we_q,
         part: req_part_q,
         word: req_addr_q[SpyWordW-1:0],
@@ -370,7 +383,8 @@ module eul_csr
   `EUL_ASSERT(OneReq, $onehot0(req_q))
   `EUL_ASSERT(ReqHeld, |(req_q & ~ack) |=> $stable({req_q, req_we_q, req_bank_q, req_part_q,
                                                     req_addr_q, req_wdata_q}))
-  `EUL_ASSERT(NoTableReqWhilePending, |req_q[2:0] |-> !swap_pend)
+  `EUL_ASSERT(NoTableReqWhilePending,
+              req_q[ReqCalTbl] || req_q[ReqGdlTbl] || req_q[ReqBdtTbl] |-> !swap_pend)
   `EUL_ASSERT(CopyAfterApply, copy_o |-> swap_state_q == SwapCopy)
   `EUL_ASSERT(CopyLeavesBanksEqual, swap_state_q == SwapCopy |-> bank_words[0] == bank_words[1])
   `EUL_ASSERT(BdtReqInWindow, bdt_tbl_req_o.req |-> bdt_tbl_req_o.addr[10:8] inside {3'h5, 3'h6})

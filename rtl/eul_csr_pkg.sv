@@ -102,6 +102,14 @@ package eul_csr_pkg;
     SwapCopy
   } swap_state_e;
 
+  // request targets of the shared request path
+  localparam int unsigned ReqCalTbl = 0;
+  localparam int unsigned ReqGdlTbl = 1;
+  localparam int unsigned ReqBdtTbl = 2;
+  localparam int unsigned ReqRate = 3;
+  localparam int unsigned ReqSpy = 4;
+  localparam int unsigned NumReqTargets = 5;
+
   // positions of the implemented bits of a word, from bit 0 up
   function automatic logic [31:0][4:0] bank_bits(logic [31:0] mask);
     logic [31:0][4:0] pos;
