@@ -210,21 +210,20 @@ module eul_spy
       };
 
   // run rows: row k of a taken crossing is read with word k of the lanes in
-  // t_n + 14 + k, merged with the lane words a cycle later, when both are at
-  // hand, and written in t_n + 16 + k
+  // t_n + 14 + k and written back a cycle later, when both words are at hand
   logic read_q;
   logic [SpyRowW-1:0] read_row_q;
-  logic merge_q;
-  logic merge_entry_q;
-  logic [SpyRowW-1:0] merge_row_q;
+  logic write_q;
+  logic write_entry_q;
+  logic [SpyRowW-1:0] write_row_q;
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       read_q        <= 1'b0;
       read_row_q    <= '0;
-      merge_q       <= 1'b0;
-      merge_entry_q <= 1'b0;
-      merge_row_q   <= '0;
+      write_q       <= 1'b0;
+      write_entry_q <= 1'b0;
+      write_row_q   <= '0;
     end else begin
       if (decide) begin
         read_q     <= take;
@@ -232,9 +231,9 @@ module eul_spy
       end else begin
         read_row_q <= read_row_q + 1'b1;
       end
-      merge_q       <= read_q;
-      merge_entry_q <= take_q;
-      merge_row_q   <= read_row_q;
+      write_q       <= read_q;
+      write_entry_q <= take_q;
+      write_row_q   <= read_row_q;
     end
   end
 
@@ -253,7 +252,7 @@ module eul_spy
   logic [EntryW-1:0] acc_entry;
   tbl_rsp_t rsp_q;
 
-  assign acc_start = acc_q == AccIdle && req_i.req && !clearing_q && !read_q && !merge_q;
+  assign acc_start = acc_q == AccIdle && req_i.req && !clearing_q && !read_q && !write_q;
   assign acc_read = acc_q == AccRead;
   assign acc_write = acc_q == AccData && win_q.we;
   assign acc_lane = LaneIdxW'(win_q.word[SpyWordW-1:1]);
@@ -262,8 +261,9 @@ module eul_spy
   assign acc_entry = EntryW'(win_q.word[SpyWordW-1:2]);
 
   // The copy is kept here although eul_csr registers the request too. The
-  // decode and merge then start from flip-flops of this unit, and hold
-  // buffers on the request ports cannot reach the setup of the tiles.
+  // decode and merge then start from flip-flops of this unit, so that the
+  // hold buffers that the request ports get cannot reach the setup of the
+  // row tiles.
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       win_q     <= '0;
@@ -276,58 +276,42 @@ module eul_spy
 
   // buffer rows
   lane_word_t [Lanes-1:0] row_rdata;
+  lane_word_t [Lanes-1:0] row_wdata;
   logic row_re;
+  logic row_we;
   logic [SpyRowW-1:0] row_raddr;
+  logic [SpyRowW-1:0] row_waddr;
 
   assign row_re = read_q || (acc_read && !win_q.part);
   assign row_raddr = read_q ? read_row_q : win_row_q;
+  assign row_we = clearing_q || write_q || (acc_write && !win_q.part);
+  assign row_waddr = clearing_q ? clear_row_q : write_q ? write_row_q : win_row_q;
 
   // a row is written whole, so playback lanes write back the words they
   // played, and a window write keeps every lane half but the one it names;
   // the clear keeps nothing and fills with zero
-  logic row_write;
   lane_word_t fill;
   logic [Lanes-1:0] keep_payload;
   logic [Lanes-1:0] keep_side;
   lane_word_t [Lanes-1:0] fresh;
-  lane_word_t [Lanes-1:0] row_merged;
 
-  assign row_write = clearing_q || merge_q || (acc_write && !win_q.part);
   assign fill = clearing_q ? '0 : {win_q.wdata[SideW-1:0], win_q.wdata};
 
   always_comb begin
     for (int l = 0; l < Lanes; l++) begin
-      if (merge_q) begin
+      if (write_q) begin
         keep_payload[l] = ctrl_i.mode[l];
         keep_side[l] = ctrl_i.mode[l];
       end else begin
         keep_payload[l] = !clearing_q && !(32'(acc_lane) == l && !acc_side);
         keep_side[l] = !clearing_q && !(32'(acc_lane) == l && acc_side);
       end
-      fresh[l] = merge_q ? lane_word_i[l] : fill;
-      row_merged[l][PayloadW-1:0] = keep_payload[l] ? row_rdata[l][PayloadW-1:0] :
+      fresh[l] = write_q ? lane_word_i[l] : fill;
+      row_wdata[l][PayloadW-1:0] = keep_payload[l] ? row_rdata[l][PayloadW-1:0] :
           fresh[l][PayloadW-1:0];
-      row_merged[l][PayloadW+:SideW] = keep_side[l] ? row_rdata[l][PayloadW+:SideW] :
+      row_wdata[l][PayloadW+:SideW] = keep_side[l] ? row_rdata[l][PayloadW+:SideW] :
           fresh[l][PayloadW+:SideW];
     end
-  end
-
-  // write port from registers, so that no port of the unit reaches a tile
-  logic row_we_q;
-  logic [SpyRowW-1:0] row_waddr_q;
-  lane_word_t [Lanes-1:0] row_wdata_q;
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      row_we_q <= 1'b0;
-    end else begin
-      row_we_q <= row_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    row_waddr_q <= clearing_q ? clear_row_q : merge_q ? merge_row_q : win_row_q;
-    row_wdata_q <= row_merged;
   end
 
   eul_ram_1r1w #(
@@ -336,9 +320,9 @@ module eul_spy
   ) u_rows (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (row_we_q),
-      .waddr_i(row_waddr_q),
-      .wdata_i(row_wdata_q),
+      .we_i   (row_we),
+      .waddr_i(row_waddr),
+      .wdata_i(row_wdata),
       .re_i   (row_re),
       .raddr_i(row_raddr),
       .rdata_o(row_rdata)
@@ -347,24 +331,24 @@ module eul_spy
   // status entries; the entry of the next crossing to take is read every
   // cycle of a run, so that it is ready a cycle after the decision
   logic [Lanes-1:0] part_rdata;
+  logic [Lanes-1:0] part_wdata;
   logic [95:0] part_pad;
   // verilator lint_off UNUSEDSIGNAL
   // the window's padding past the last lane
   logic [95:0] part_merged;
   // verilator lint_on UNUSEDSIGNAL
   logic part_re;
+  logic part_we;
   logic [EntryW-1:0] part_raddr;
+  logic [EntryW-1:0] part_waddr;
   logic run_reads_part;
-  logic part_write;
-  logic part_we_q;
-  logic [EntryW-1:0] part_waddr_q;
-  logic [Lanes-1:0] part_wdata_q;
 
   assign run_reads_part = busy && 32'(taken_q) < SpyXings;
   assign part_re = run_reads_part || (acc_read && win_q.part);
   assign part_raddr = (acc_read && win_q.part) ? acc_entry : EntryW'(taken_q);
-  assign part_write = (clearing_q && 32'(clear_row_q) < SpyXings) || merge_entry_q ||
+  assign part_we = (clearing_q && 32'(clear_row_q) < SpyXings) || write_entry_q ||
       (acc_write && win_q.part);
+  assign part_waddr = clearing_q ? EntryW'(clear_row_q) : write_entry_q ? entry_q : acc_entry;
   assign part_pad = 96'(part_rdata);
 
   always_comb begin
@@ -372,25 +356,13 @@ module eul_spy
     if (acc_part_word != 2'd3) begin
       part_merged[32*acc_part_word+:32] = win_q.wdata;
     end
-  end
-
-  always_ff @(posedge clk_i or negedge rst_ni) begin
-    if (!rst_ni) begin
-      part_we_q <= 1'b0;
-    end else begin
-      part_we_q <= part_write;
-    end
-  end
-
-  always_ff @(posedge clk_i) begin
-    part_waddr_q <= clearing_q ? EntryW'(clear_row_q) : merge_entry_q ? entry_q : acc_entry;
     if (clearing_q) begin
-      part_wdata_q <= '0;
-    end else if (merge_entry_q) begin
+      part_wdata = '0;
+    end else if (write_entry_q) begin
       // a playback lane reports the status it played
-      part_wdata_q <= lane_part_i;
+      part_wdata = lane_part_i;
     end else begin
-      part_wdata_q <= part_merged[Lanes-1:0];
+      part_wdata = part_merged[Lanes-1:0];
     end
   end
 
@@ -400,9 +372,9 @@ module eul_spy
   ) u_part (
       .clk_i  (clk_i),
       .rst_ni (rst_ni),
-      .we_i   (part_we_q),
-      .waddr_i(part_waddr_q),
-      .wdata_i(part_wdata_q),
+      .we_i   (part_we),
+      .waddr_i(part_waddr),
+      .wdata_i(part_wdata),
       .re_i   (part_re),
       .raddr_i(part_raddr),
       .rdata_o(part_rdata)
@@ -470,15 +442,13 @@ module eul_spy
   `EUL_ASSERT(RunEndsOnBoundary, $fell(read_q) |-> bound_q)
   `EUL_ASSERT(RunRowsInRun, read_q |-> 32'(read_row_q) < NumRows * 32'(ctrl_i.count))
   `EUL_ASSERT(BoundaryEveryTen, bound_q |=> !bound_q [* (CyclesPerXing - 1)] ##1 bound_q)
-  `EUL_ASSERT(NoWindowInRun, acc_q != AccIdle |-> !busy && !read_q && !merge_q)
+  `EUL_ASSERT(NoWindowInRun, acc_q != AccIdle |-> !busy && !read_q && !write_q)
   `EUL_ASSERT(NoWindowInClear, req_i.req |-> !clearing_q)
   `EUL_ASSERT(WindowLaneInRange, acc_q != AccIdle && !win_q.part |-> 32'(acc_lane) < Lanes)
   `EUL_ASSERT(WindowEntryInRange, acc_q != AccIdle && win_q.part |-> 32'(acc_entry) < SpyXings)
   `EUL_ASSERT(WindowReqHeld, acc_q != AccIdle |-> req_i.req && $stable(req_i))
   `EUL_ASSERT(WindowCopyHeld, acc_q != AccIdle |-> win_q == req_i && win_row_q == ctrl_i.row)
-  `EUL_ASSERT(WindowReadsSettledRow, acc_read |-> !row_we_q && !part_we_q)
-  `EUL_ASSERT(OneWriterPerCycle, $onehot0({clearing_q, merge_q, acc_write}))
-  `EUL_ASSERT(OneEntryWriterPerCycle, $onehot0({clearing_q, merge_entry_q, acc_write}))
+  `EUL_ASSERT(OneWriterPerCycle, $onehot0({clearing_q, write_q, acc_write}))
 
   // crossings and window as eul_tcs and eul_csr give them
   `EUL_ASSERT(XingEveryTen, xing_i.start |=> !xing_i.start [* (CyclesPerXing - 1)] ##1 xing_i.start)
@@ -491,9 +461,8 @@ module eul_spy
   `EUL_ASSERT(RunRowsOfCrossing,
               take_q |-> read_q && read_row_q == SpyRowW'(taken_q - 1'b1) * RowsPerXing)
   `EUL_ASSERT(RunReadsWholeCrossing, take_q |-> read_q [* NumRows])
-  `EUL_ASSERT(RunMergesRowRead, read_q |=> merge_q && merge_row_q == $past(read_row_q))
-  `EUL_ASSERT(RunWritesRowMerged, merge_q |=> row_we_q && row_waddr_q == $past(merge_row_q))
-  `EUL_ASSERT(RunWritesOnlyRowsRead, merge_q |-> $past(read_q))
+  `EUL_ASSERT(RunWritesRowRead, read_q |=> write_q && write_row_q == $past(read_row_q))
+  `EUL_ASSERT(RunWritesOnlyRowsRead, write_q |-> $past(read_q))
   `EUL_ASSERT(TakenSteps, take_q |-> taken_q == $past(taken_q) + 1'b1)
   `EUL_ASSERT(TakenHeld, !take_q && !$past(ctrl_i.arm) |-> $stable(taken_q))
 

@@ -114,8 +114,7 @@ module spy_run
   end
 
   // reference of the run: rows read from each boundary at which the taken
-  // count steps, each merged a cycle later and written back a cycle after
-  // that, and counted from the arming
+  // count steps, each written back a cycle later, and counted from the arming
   logic arm_q;
   spy_state_e state_q;
   logic [SpyCountW-1:0] taken_q;
@@ -123,27 +122,14 @@ module spy_run
   logic [3:0] reads_left_q;
   logic run_read;
   logic [SpyRowW-1:0] rows_read_q;
-  logic merge_due_q;
-  logic [SpyRowW-1:0] merge_row_q;
   logic write_due_q;
-  logic [SpyRowW-1:0] write_row_q;
-  lane_word_t [Lanes-1:0] merged_q;
+  logic [SpyRowW-1:0] rows_written_q;
   logic entry_due_q;
-  logic entry_write_q;
   logic [EntryW-1:0] entry_q;
-  logic [EntryW-1:0] entry_write_addr_q;
-  logic [Lanes-1:0] part_q;
-  logic clear_due_q;
-  logic part_clear_due_q;
   logic boundary_seen_q;
   logic disarm_pend_q;
   logic disarm_timed_q;
   logic [AgeW-1:0] disarm_age_q;
-
-  logic [SpyRowW-1:0] raddr;
-  logic [SpyRowW-1:0] waddr;
-  lane_word_t [Lanes-1:0] wdata;
-  lane_word_t [Lanes-1:0] rdata;
 
   assign take = status.taken != taken_q && !arm_q;
   assign run_read = take || reads_left_q != '0;
@@ -158,18 +144,10 @@ module spy_run
       taken_q <= '0;
       reads_left_q <= '0;
       rows_read_q <= '0;
-      merge_due_q <= 1'b0;
-      merge_row_q <= '0;
       write_due_q <= 1'b0;
-      write_row_q <= '0;
-      merged_q <= '0;
+      rows_written_q <= '0;
       entry_due_q <= 1'b0;
-      entry_write_q <= 1'b0;
       entry_q <= '0;
-      entry_write_addr_q <= '0;
-      part_q <= '0;
-      clear_due_q <= 1'b0;
-      part_clear_due_q <= 1'b0;
       boundary_seen_q <= 1'b0;
       disarm_pend_q <= 1'b0;
       disarm_timed_q <= 1'b0;
@@ -201,20 +179,14 @@ module spy_run
       end else if (run_read) begin
         rows_read_q <= rows_read_q + 1'b1;
       end
-      merge_due_q <= run_read;
-      merge_row_q <= rows_read_q;
-      write_due_q <= merge_due_q;
-      write_row_q <= merge_row_q;
-      for (int l = 0; l < Lanes; l++) begin
-        merged_q[l] <= ctrl_i.mode[l] ? rdata[l] : lane_word_i[l];
+      write_due_q <= run_read;
+      if (ctrl_i.arm) begin
+        rows_written_q <= '0;
+      end else if (write_due_q) begin
+        rows_written_q <= rows_written_q + 1'b1;
       end
       entry_due_q <= take;
       entry_q <= EntryW'(status.taken - 1'b1);
-      entry_write_q <= entry_due_q;
-      entry_write_addr_q <= entry_q;
-      part_q <= lane_part_i;
-      clear_due_q <= status.clearing;
-      part_clear_due_q <= status.clearing && 32'(u_spy.clear_row_q) < SpyXings;
 
       boundary_seen_q <= boundary_seen_q || boundary;
       if (ctrl_i.disarm && busy && (!disarm_pend_q || boundary)) begin
@@ -229,6 +201,11 @@ module spy_run
     end
   end
 
+  logic [SpyRowW-1:0] raddr;
+  logic [SpyRowW-1:0] waddr;
+  lane_word_t [Lanes-1:0] wdata;
+  lane_word_t [Lanes-1:0] rdata;
+
   assign raddr = u_spy.u_rows.raddr_i;
   assign waddr = u_spy.u_rows.waddr_i;
   assign wdata = u_spy.u_rows.wdata_i;
@@ -237,7 +214,7 @@ module spy_run
   always @(posedge clk_i) begin
     if (!init_q && rst_ni && $past(rst_ni)) begin
       // a taken crossing k reads rows 10k to 10k+9 from its boundary on and
-      // writes each back two cycles after its read, so every row of a run is
+      // writes each back a cycle after its read, so every row of a run is
       // written once and in order
       if (take) begin
         assert (boundary && status.state == SpyRunning && status.taken == taken_q + 1'b1);
@@ -246,12 +223,16 @@ module spy_run
       if (run_read) begin
         assert (u_spy.u_rows.re_i && raddr == rows_read_q);
       end
+      assert (rows_read_q == rows_written_q + SpyRowW'(write_due_q));
       if (write_due_q) begin
-        assert (u_spy.u_rows.we_i && waddr == write_row_q && wdata == merged_q);
+        assert (u_spy.u_rows.we_i && waddr == rows_written_q);
+        for (int l = 0; l < Lanes; l++) begin
+          assert (wdata[l] == (ctrl_i.mode[l] ? rdata[l] : lane_word_i[l]));
+        end
       end
-      if (entry_write_q) begin
-        assert (u_spy.u_part.we_i && u_spy.u_part.waddr_i == entry_write_addr_q &&
-                u_spy.u_part.wdata_i == part_q);
+      if (entry_due_q) begin
+        assert (u_spy.u_part.we_i && u_spy.u_part.waddr_i == entry_q &&
+                u_spy.u_part.wdata_i == lane_part_i);
       end
       assert (play == (take ? ctrl_i.mode[Lanes-1:0] : '0));
 
@@ -299,12 +280,12 @@ module spy_run
         assert (!busy);
       end
       if (req_i.req) begin
-        assert (!u_spy.read_q && !u_spy.merge_q);
+        assert (!u_spy.read_q && !u_spy.write_q);
       end
       if (u_spy.u_rows.re_i && !run_read) begin
         assert (!busy && req_i.req && !req_i.part && raddr == ctrl_i.row);
       end
-      if (u_spy.u_rows.we_i && !write_due_q && !clear_due_q) begin
+      if (u_spy.u_rows.we_i && !write_due_q && !status.clearing) begin
         assert (!busy && req_i.req && req_i.we && !req_i.part && waddr == ctrl_i.row);
       end
       if (busy) begin
@@ -313,7 +294,7 @@ module spy_run
       end else if (u_spy.u_part.re_i) begin
         assert (req_i.req && req_i.part && u_spy.u_part.raddr_i == req_entry);
       end
-      if (u_spy.u_part.we_i && !entry_write_q && !part_clear_due_q) begin
+      if (u_spy.u_part.we_i && !entry_due_q && !status.clearing) begin
         assert (!busy && req_i.req && req_i.we && req_i.part && u_spy.u_part.waddr_i == req_entry);
       end
     end
@@ -336,23 +317,10 @@ module spy_run
       assert (u_spy.take_q == take);
       assert (u_spy.read_q == run_read);
       assert (!run_read || u_spy.read_row_q == rows_read_q);
-      assert (u_spy.merge_q == merge_due_q);
-      assert (!merge_due_q || u_spy.merge_row_q == merge_row_q);
-      if (merge_due_q && !arm_q) begin
-        assert (merge_row_q + 1'b1 == rows_read_q);
-      end
-      if (write_due_q && merge_due_q) begin
-        assert (write_row_q + 1'b1 == merge_row_q);
-      end
-      assert (u_spy.merge_entry_q == entry_due_q);
+      assert (u_spy.write_q == write_due_q);
+      assert (!write_due_q || u_spy.write_row_q == rows_written_q);
+      assert (u_spy.write_entry_q == entry_due_q);
       assert (!entry_due_q || u_spy.entry_q == entry_q);
-      assert (u_spy.row_we_q == (write_due_q || clear_due_q ||
-                                 (u_spy.acc_q == 2'd3 && req_i.we && !req_i.part)));
-      assert (u_spy.part_we_q == (entry_write_q || part_clear_due_q ||
-                                  (u_spy.acc_q == 2'd3 && req_i.we && req_i.part)));
-      if (clear_due_q || part_clear_due_q) begin
-        assert (!write_due_q && !entry_write_q && !merge_due_q && !entry_due_q);
-      end
       assert (reads_left_q <= LastRead);
       if (reads_left_q != '0) begin
         assert (32'(phase_q) + 32'(reads_left_q) == BoundaryDelay ||
@@ -378,16 +346,16 @@ module spy_run
       end
 
       if (status.clearing) begin
-        assert (status.state == SpyIdle && status.taken == '0 && !u_spy.read_q && !u_spy.merge_q &&
-                !u_spy.take_q && !u_spy.merge_entry_q && u_spy.acc_q == '0 && !arm_q &&
-                !disarm_pend_q && !u_spy.disarm_q && rows_read_q == '0 && !merge_due_q && !write_due_q);
+        assert (status.state == SpyIdle && status.taken == '0 && !u_spy.read_q && !u_spy.write_q &&
+                !u_spy.take_q && !u_spy.write_entry_q && u_spy.acc_q == '0 && !arm_q &&
+                !disarm_pend_q && !u_spy.disarm_q && rows_read_q == '0 && rows_written_q == '0);
       end
       assert (rsp.ack == (u_spy.acc_q == 2'd3));
       if (req_i.req) begin
         assert (!busy && !status.clearing && !ctrl_i.arm);
       end
       if (u_spy.acc_q != '0) begin
-        assert (req_i.req && !u_spy.read_q && !u_spy.merge_q);
+        assert (req_i.req && !u_spy.read_q && !u_spy.write_q);
         assert (u_spy.win_q == req_i && u_spy.win_row_q == ctrl_i.row);
       end
     end
