@@ -332,6 +332,19 @@ Verification gaps
   the crossing at its boundary. ``spy_run`` compares the count with its own
   state table and with the model's boundary count, so only the other spy
   tests rely on the mask.
+* ``spy_window_timing`` finds the first cycle that sees the spy buffer
+  clear done from ``SPY_STATUS`` polls of opposite phase after two resets of
+  the same length, and places its accesses at that cycle after two later
+  resets. It therefore takes the clear to last equally long after every
+  reset of that length, which the specification does not state (it gives
+  only the bound), and it fails if the two polls disagree.
+* The harness gives the model the cycle before completion as the setup
+  phase of a window write, because the model's write takes no setup cycle.
+  The design answers a window write that the spy state refuses in one
+  cycle, so both agree today. If that answer took longer, a window write
+  set up in the last armed or running cycle would be expected to succeed.
+  ``spy_window_timing`` uses a read for the refused access before a state
+  change for this reason. ``spy_run`` writes in that cycle.
 * ``csr_map`` reads a few words of each table (the first, the last, one at
   random and the reserved words), not every word, and does not exercise the
   actions of ``PS_CLEAR`` and ``CNT_CLEAR``.

@@ -1148,6 +1148,7 @@ void test_spy_reset(Env& env);
 void test_spy_disarm(Env& env);
 void test_csr_map(Env& env);
 void test_spy_run(Env& env);
+void test_spy_window_timing(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1213,6 +1214,7 @@ const std::vector<TestCase>& tests() {
       {"spy_disarm", test_spy_disarm},
       {"csr_map", test_csr_map},
       {"spy_run", test_spy_run},
+      {"spy_window_timing", test_spy_window_timing},
   };
   return list;
 }

@@ -99,6 +99,7 @@ no wait state.
 | `tests_bdt.cpp`, `tests_bdt_cfg.cpp` | boosted-tree score: features, tree depths, extremes and score conditions, and random tables, swaps, table access bounds and reset, each against the harness's own score as well as the model |
 | `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `tests_spy_play.cpp` | spy and playback runs: round trip, masked and unlocked lanes, resync, swap and reset during a run |
+| `tests_spy_window.cpp` | spy buffer window accesses back to back and their cycles from setup to `pready_o` |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
 
@@ -221,6 +222,7 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `spy_resync` | a resync in a playback run, whose guard ends inside the run, and one in a capture run with no marker after it; held status played and written back, lanes captured as not taking part after the drop |
 | `spy_swap` | a swap at a marker inside a playback run with six records held and a different mask in the new bank |
 | `spy_reset` | a reset in a running capture, a window read in the first cycle after it, reset values, the buffer read back as 0, then a shorter run that leaves the rest of the buffer at 0 |
+| `spy_window_timing` | window and status word accesses back to back (setup in the cycle after the previous access ends): writes and reads of one word, of neighbouring lanes, of the payload and side of one lane and of status words, with `SPY_ROW` written between; accesses in the last cycle of the clear after reset and in the first cycle after it, found to the cycle by `SPY_STATUS` polls after two earlier resets, in the first cycle of done after a run and of idle after a disarm in a run and while armed, and random sequences over three lanes, two rows and two status entries; every window read against the model, and every window access within 8 cycles of its setup phase once the clear is done and 140 before; prints the cycles seen per kind of access and fails unless every kind and every pair of accesses was met |
 
 `lane_errors` also switches one lane off and on through `LANE_EN`, `menus`
 clears the prescalers and counters while a resync holds the algorithms idle
