@@ -101,12 +101,12 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
    * - ``eul_bdt``
      - full
-     - 37,819
-     - 4,090.4
+     - 36,212
+     - 3,873.8
      - 2,349.3
-     - +1,058.5
-     - +4.4
-     - +73.1
+     - +1,005.4
+     - +12.2
+     - +84.8
      - 0
      - 0
    * - ``eul_daq``
@@ -721,12 +721,54 @@ into ``eul_csr`` and ``eul_csr_regs``, bank words of implemented bits only,
 one request register set), ``eul_trk`` (vertex finder in ``eul_trk_vtx``,
 peak compare written once), ``eul_bdt`` (no e/gamma, tau and second muon
 holds), the table-access answer of ``eul_gdl`` and ``eul_bdt`` (now
-``eul_gdl_word``) and a constant of ``eul_daq``. None of these units has
-been taken through the flow again on its new text, so their rows under
-Routed results are those of the text before the review. ``eul_gdl_tbl`` is
+``eul_gdl_word``) and a constant of ``eul_daq``. ``eul_daq`` and
+``eul_bdt`` have been taken through the flow again on their new text
+(Release 2.0). The rows of the others under Routed results are those of
+the text before the review. ``eul_gdl_tbl`` is
 unchanged. ``eul_srt`` and ``eul_spy`` gained assertions and ``eul_spy`` a
 size parameter for its proof, and ``make synth-unit UNIT=eul_spy`` gives
 the same netlist as before.
+
+Release 2.0
+~~~~~~~~~~~
+
+For release 2.0 the units changed by the review of the RTL were taken
+through the flow again on their final text, with ``NUM_CORES=3``, two
+runs beside each other on six cores of the build machine:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Result
+   * - ``eul_daq``
+     - ``make pnr UNIT=eul_daq``
+     - routed clean, 27 min, 7.3 GB
+   * - ``eul_bdt``
+     - ``make pnr UNIT=eul_bdt``
+     - routed clean, 1 h 4 min, 12.0 GB
+
+``eul_daq`` changed only by a constant written from another (the score
+beat), and its routed figures are those of its run before the review to
+the last digit. ``eul_bdt`` without its three feature holds has 36,212
+instances, 3,873.8 µm² of standard cells and its 23 register-file tiles,
++1,005.4 ps of setup slack at WC, +12.2 ps of hold slack at BC and +84.8
+ps at WC, no DRC violation and no unrouted net. Both rows of Routed results
+are these runs. The sorters changed only by an assertion (``OutHeld``),
+which synthesis leaves out, so no sorter shape was routed again.
+
+``eul_csr`` changed again for release 2.0, by named request targets in
+place of bit numbers. Yosys proved the new text equivalent to the old at
+every register and output (``equiv_make`` and ``equiv_simple`` on both
+texts read flat, 56,227 matched signals, none unproven), so its netlist
+before mapping has the same function. Its row under Routed results is the
+run with the spy registers, before the review of the RTL. ``eul_csr``,
+``eul_trk`` with ``eul_trk_vtx`` and the reduced whole ``eul_gdl`` have
+not been routed on their final text. Their detailed routes took 10.5 to
+13 GB, 21.9 GB and 14.3 GB in earlier runs, and none of them could be
+made beside the ``eul_spy`` route in the memory of the machine in the
+time of this release.
 
 Results after global route
 --------------------------
