@@ -92,10 +92,12 @@ pnr-report:
 # the unit flat, as the OpenROAD flow does
 FLAT ?=
 UNIT_SYN_DIR = $(BUILD)/syn_unit/$(RUN)
+# a layout top under syn/ is read with its own file list
+UNIT_FILELIST = $(if $(wildcard syn/$(UNIT).sv),syn/layout.f,$(FILELIST))
 synth-unit: $(SYN_DIR)/libs.done
 	@mkdir -p $(UNIT_SYN_DIR)
 	params="$$($(PYTHON) syn/unit_cells.py params $(PARAMS))" || exit 1; \
-	TOP=$(UNIT) FILELIST=$(FILELIST) SYN_DIR=$(UNIT_SYN_DIR) MACRO_LIBS="$(MACRO_LIBS)" SYN_PARAMS="$$params" \
+	TOP=$(UNIT) FILELIST=$(UNIT_FILELIST) SYN_DIR=$(UNIT_SYN_DIR) MACRO_LIBS="$(MACRO_LIBS)" SYN_PARAMS="$$params" \
 	  SYN_FLAT=$(FLAT) $(YOSYS) -q -l $(UNIT_SYN_DIR)/synth.log -c syn/synth.tcl
 	TOP=$(UNIT) SYN_DIR=$(UNIT_SYN_DIR) CLOCK_PS=$(CLOCK_PS) CELL_LIBS="$(CELL_LIBS)" MACRO_LIBS="$(MACRO_LIBS)" \
 	  DFF_LIB=$(SYN_DIR)/lib/asap7sc7p5t_SEQ_RVT_SS_nldm_220123.lib \

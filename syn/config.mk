@@ -7,6 +7,8 @@ export DESIGN_NAME = $(UNIT)
 export DESIGN_NICKNAME = $(UNIT)
 
 export VERILOG_FILES = $(addprefix $(EUL_ROOT)/,$(filter-out +%,$(shell sed -e 's,//.*,,' $(EUL_ROOT)/rtl/eul.f)))
+# a layout top under syn/ is a unit of its own name
+VERILOG_FILES += $(wildcard $(EUL_ROOT)/syn/$(UNIT).sv)
 export VERILOG_INCLUDE_DIRS = $(EUL_ROOT)/rtl
 export VERILOG_DEFINES = -DEUL_ASAP7
 export SDC_FILE = $(EUL_ROOT)/syn/constraints.sdc
@@ -54,7 +56,7 @@ export GDS_ALLOW_EMPTY = fake.*
 # (12.8 GB when the kernel stopped the route of the reduced eul_sum, 17.6 GB
 # for the reduced eul_lnk). Those units join the rails every 432 nm
 # (syn/pdn.tcl).
-SPARSE_RAIL_UNITS = eul_gdl eul_gdl_tbl eul_lnk eul_sum eul_csr eul_cal eul_spy
+SPARSE_RAIL_UNITS = eul_gdl eul_gdl_tbl eul_lnk eul_lnk_layout eul_sum eul_csr eul_cal eul_spy
 RAIL_CUT_PITCH = 0.432
 ifneq ($(filter $(UNIT),$(SPARSE_RAIL_UNITS)),)
 export EUL_RAIL_CUT_PITCH = $(RAIL_CUT_PITCH)
@@ -82,6 +84,9 @@ export ADDER_MAP_FILE :=
 #   eul_sum       5,316 ports, about 520 um
 #   eul_muo       3,588 ports, about 350 um
 #   eul_gdl_pair  4,039 ports, about 390 um
+# The layout top of eul_lnk brings out the 16 built lanes alone, 2,681
+# ports, and a die of about 440 um at 40 percent holds them at 6 pins per
+# um, against the 10 per um of the units above.
 UTILIZATION_eul_csr = 18
 UTILIZATION_eul_gdl_eng = 10
 UTILIZATION_eul_gdl_tbl = 15
@@ -90,6 +95,7 @@ UTILIZATION_eul_cal = 30
 UTILIZATION_eul_sum = 20
 UTILIZATION_eul_muo = 30
 UTILIZATION_eul_gdl_pair = 30
+UTILIZATION_eul_lnk_layout = 40
 # the reduced eul_gdl was given room for the 80 register files of its two
 # tables (6.08 x 16.8 um each, with 6 um halos, about 41,600 um2); its flat
 # netlist keeps 24 of them, those whose read data is used
@@ -142,6 +148,7 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* \
 # routed on the same kind of path into its table register files, and the
 # condition table is made of such paths, so both take the same margin.
 HOLD_MARGIN_eul_lnk = 45
+HOLD_MARGIN_eul_lnk_layout = 45
 HOLD_MARGIN_eul_cal = 45
 HOLD_MARGIN_eul_gdl_tbl = 45
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_MARGIN_$(UNIT)),15)

@@ -1,0 +1,3 @@
+-f rtl/eul.f
+// layout tops
+syn/eul_lnk_layout.sv
