@@ -280,13 +280,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_lnk``
-     - reduced (``NumBuiltLanes 16``)
-     - 37,294
-     - 3,982.8
+     - 16 built lanes, layout top ``eul_lnk_layout``
+     - 32,658
+     - 3,765.6
      - 1,634.3
-     - +87.9
-     - +17.2
-     - +103.9
+     - +76.9
+     - +35.8
+     - +99.6
      - 0
      - 0
    * - ``eul_cal``
@@ -520,8 +520,9 @@ super-towers of a muon each share one stage. It took 1 h 18 min at a peak of
 percent placed its 3,588 pins. Its worst setup path, +213.0 ps at WC, runs
 from the input ``st_row_i`` through the three-column super-tower select and
 the isolation add into ``sum_q``, and starts 750 ps into the cycle by the
-input delay of the constraints. Of the units routed clean, only the reduced
-``eul_lnk`` (+87.9 ps) has less.
+input delay of the constraints. Of the units routed clean, only ``eul_lnk``
+has less (+87.9 ps reduced before the spy, +76.9 ps through its layout
+top).
 
 The jet sorter at six list entries (``RUN=eul_srt_jet_reduced``, 28,258
 cells after synthesis) took 1 h 26 min at a peak of 10.7 GB, 70 minutes of
@@ -584,6 +585,9 @@ gate-level builds beside each other:
    * - ``eul_lnk``, reduced
      - ``make pnr UNIT=eul_lnk RUN=eul_lnk_reduced PARAMS="NumBuiltLanes 16"``
      - global routing did not converge in four pin settings (below)
+   * - ``eul_lnk``, layout top
+     - ``make pnr UNIT=eul_lnk_layout RUN=eul_lnk_layout``
+     - routed clean, 39 min, of which detailed routing 30 min, 6.5 GB
 
 ``eul_csr`` with the spy registers and the window is routed clean at both
 corners: 49,018 instances, 5,504.9 µm² of standard cells, +353.2 ps of
@@ -705,13 +709,95 @@ OpenROAD of the flow, which skips it and then fails on unplaced pins
 overflow had stopped falling, to keep the machine's time for the others.
 ``syn/config.mk`` keeps the settings of run 2, which left the least
 overflow. The reduced ``eul_lnk`` therefore has no routed result with the
-spy ports, and its row under Routed results is that of the RTL before the
-spy. Its logic change is the playback select in the payload register of
-each lane and the register that keeps it for the crossing. ``make synth``
+spy ports. Its logic change is the playback select in the payload register
+of each lane and the register that keeps it for the crossing. ``make synth``
 times ``eul_lnk`` before placement with 876 ps of slack at the least, from
-the lane timebase into a lane's phase marks. A reduced run that leaves
-the ports of the lanes not built off the die, or a larger die, has not been
-tried.
+the lane timebase into a lane's phase marks. The built lanes are routed
+with the spy ports through a layout top that leaves the ports of the lanes
+not built off the die (below), and a larger die has not been tried.
+
+Layout top of ``eul_lnk``
+~~~~~~~~~~~~~~~~~~~~~~~~~
+
+The layout top ``eul_lnk_layout`` (``syn/eul_lnk_layout.sv``) contains
+``eul_lnk`` with ``NumBuiltLanes`` set from its own parameter of the same
+name, 16 by default, and brings out the ports of the built lanes and the
+shared ports alone. ``eul_lnk`` itself and its typed ports are unchanged.
+The per-lane ports keep the names and package types of ``eul_lnk`` with
+``NumBuiltLanes`` entries, and the clock, reset, ``xing_i``,
+``cnt_clear_i`` and ``ready_o`` are those of ``eul_lnk``. The package types
+of the row and the lane errors hold all 76 lanes, so the layout top defines
+two types of its own from package types:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Port
+     - Type
+     - Fields
+   * - ``row_o``
+     - ``built_row_t``
+     - ``hdr`` (``row_hdr_t``) and ``lane``, the ``payload_t`` words of the
+       built lanes in lane order
+   * - ``lane_err_o``
+     - ``built_err_t``
+     - ``valid``, ``tag`` (``tag_t``) and ``err``, one bit per built lane
+
+At 76 lanes the two types are ``lnk_row_t`` and ``lane_err_t`` bit for bit.
+A lane not built is tied off inside the layout top as disabled and idle.
+Its enable is low, so its term in the link-ready AND is one, and its other
+inputs are zero, which ``eul_lnk`` does not read. The layout top has 2,681
+ports in place of 12,521.
+
+The run uses the same ``syn/config.mk`` and ``syn/constraints.sdc`` as every
+other unit::
+
+   make pnr UNIT=eul_lnk_layout RUN=eul_lnk_layout
+
+A unit named after a file under ``syn/`` adds that file to the Verilog
+files of the flow. ``eul_lnk_layout`` takes the sparse rail cuts and the
+45 ps hold margin of ``eul_lnk`` and a utilization of 40 percent, because
+its die of 107.1 by 107.1 um has 4,396 pin slots for its 2,681 ports. The
+pin layers of ``eul_lnk`` are not used, because the platform's M4 and M5
+two tracks apart held the 7,201 pins of ``eul_lnk`` before the spy.
+``make synth-unit`` reads a layout top through ``syn/layout.f``:
+
+.. list-table::
+   :header-rows: 1
+
+   * - Netlist
+     - ``eul_lnk`` (``NumBuiltLanes 16``)
+     - ``eul_lnk_layout``
+   * - ``make synth-unit``, hierarchy kept
+     - 18,615 cells, 2,936 flip-flops
+     - 18,612 cells, 2,936 flip-flops
+   * - ``make synth-unit FLAT=1``, read flat as by the flow
+     - 18,226 cells, 2,919 flip-flops
+     - 17,593 cells, 2,739 flip-flops
+
+With the hierarchy kept, the generic netlists of ``eul_lnk`` and of every
+lane are the same in both. The mapped ones differ by four cells in one
+lane, inside the spread of 1,066 to 1,080 cells that the identical lanes
+of one run show after mapping, and the layout top adds one tie cell. Read
+flat, the layout top has 180 flip-flops fewer. They are the two error
+accumulator bits and the error output bit of each of the 60 lanes not
+built, which stay zero after reset but are kept in ``eul_lnk`` because they
+drive ``lane_err_o``. The other 453 cells are their next-state logic and
+the 60 enables of those lanes in the link-ready AND.
+
+``make pnr-report`` gives 32,658 instances, 3,765.6 µm² of standard cells
+and 1,634.3 µm² of macros, no DRC violation and no unrouted net, +76.9 ps
+of setup slack at WC, +35.8 ps of hold slack at BC and +99.6 ps at WC.
+Global routing converged, and detailed routing ended its passes with
+5,693, 540, 258, 3, 1, 1 and 0 violations in 30 minutes. The whole flow
+took 39 minutes on two cores at a peak of 6.5 GB. The worst setup path
+runs from the lane timebase through the frame check of lane 5 to its
+taking-part output ``lane_part_o[5]``, which the check selects without a
+register in the cycle of a cancelled clear, into the 750 ps output delay.
+``ready_o`` has +388.0 ps, because its AND now holds the 16 built lanes
+alone. The 76-lane path from ``lane_en_i`` to ``ready_o`` (+87.9 ps in the
+reduced ``eul_lnk`` before the spy) is therefore not timed by this run. The
+worst hold path at BC is in the index register of lane 14 (``idx_q``).
 
 Review of the RTL
 ~~~~~~~~~~~~~~~~~
@@ -1467,14 +1553,16 @@ hold time of the macro and the 50 ps uncertainty beyond that. Hold repair
 after global routing had left these paths at +15 ps by the global-route
 estimate, and the routed wires took 30 ps of it. ``syn/config.mk`` now
 repairs the hold of ``eul_lnk`` with a 45 ps margin (``HOLD_MARGIN``), and
-the third run also uses the sparse rail cuts. It is routed clean (Routed
-results). Its detailed routing took 43 minutes at a peak of 9.5 GB, against
-17.6 GB with the platform's grid, and the whole run 1 h 23 min beside two
-other layouts. Its worst setup path, +87.9 ps at WC, is the link-ready
-output: ``lane_en_i`` through the AND over the 76 lanes to ``ready_o``,
-between the 750 ps input and output delays of the constraints. It is the
-least setup slack of the units routed clean. Its worst hold path at BC, +17.2 ps,
-is the register-file write data of lane 10.
+the third run also uses the sparse rail cuts. It was routed clean on the
+RTL before the spy, with 37,294 instances, 3,982.8 µm² of standard cells
+and +103.9 ps of hold slack at WC, and its row under Routed results is now
+that of the layout top. Its detailed routing took 43 minutes at a peak of
+9.5 GB, against 17.6 GB with the platform's grid, and the whole run 1 h 23
+min beside two other layouts. Its worst setup path, +87.9 ps at WC, is the
+link-ready output: ``lane_en_i`` through the AND over the 76 lanes to
+``ready_o``, between the 750 ps input and output delays of the
+constraints. Its worst hold path at BC, +17.2 ps, is the register-file
+write data of lane 10.
 
 The first run of the reduced ``eul_sum``
 (``make pnr UNIT=eul_sum RUN=eul_sum_reduced PARAMS="NumBuiltGroups 4 NumBuiltJets 4 NumBuiltAxes 1"``)

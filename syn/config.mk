@@ -85,8 +85,8 @@ export ADDER_MAP_FILE :=
 #   eul_muo       3,588 ports, about 350 um
 #   eul_gdl_pair  4,039 ports, about 390 um
 # The layout top of eul_lnk brings out the 16 built lanes alone, 2,681
-# ports, and a die of about 440 um at 40 percent holds them at 6 pins per
-# um, against the 10 per um of the units above.
+# ports, and its die of 428 um at 40 percent (4,396 pin slots) holds them
+# at about 6 pins per um, against the 10 per um of the units above.
 UTILIZATION_eul_csr = 18
 UTILIZATION_eul_gdl_eng = 10
 UTILIZATION_eul_gdl_tbl = 15
