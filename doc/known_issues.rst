@@ -18,8 +18,9 @@ Targets not yet met or not yet measured
   ``make mutants`` took 1,337 s (403 s of it the cold base build of its
   harness). It is under the hour of the requirements and over the half hour
   aimed at. With the spy and playback buffer it took 46 min 52 s beside two
-  layouts. It has not been measured with nothing else running, and no
-  reduction of it has been made.
+  layouts. It has not been measured with nothing else running. It was
+  measured before the unit testbenches of ``make test`` were compiled
+  through the compiler cache of ``make mutants`` (Mutants, Running).
 * 400 MHz is not demonstrated for the whole block as one placed design.
   ``make synth`` times the data pins of the netlist before placement.
   Recovery and removal at the reset pins are not timed there, and every net

@@ -142,6 +142,15 @@ Otherwise the mutant is reported as ``line gone`` and is not run.
        the mutated copy, renamed ``<unit>_gate``, as gate; every task of
        the file must pass (see below)
 
+The unit testbenches of ``make test`` are compiled through the runner's
+compiler cache (``build/ccache``, with the runner's settings), so in a tree
+where ``make test`` ran first, as in CI, the unmutated unit builds take most
+of their objects from it. They are verilated and linked as before, and the
+cache returns an object only for the same source text and options. Where the
+rules of a unit give Verilator more jobs than the runner does (four in
+``gdl.mk`` against ``MUTANT_JOBS``), the generated C++ is grouped into other
+files, and those are compiled again.
+
 Top-level builds
 ----------------
 

@@ -52,10 +52,10 @@ def digest(path):
     return hashlib.sha256(path.read_bytes()).hexdigest() if path.exists() else None
 
 
-def run(cmd, log, timeout=TIMEOUT):
+def run(cmd, log, timeout=TIMEOUT, env=None):
     start = time.time()
     try:
-        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=timeout)
+        proc = subprocess.run(cmd, stdout=subprocess.PIPE, stderr=subprocess.STDOUT, timeout=timeout, env=env)
         code, out = proc.returncode, proc.stdout
     except subprocess.TimeoutExpired as e:
         code, out = None, e.stdout or b""
@@ -84,8 +84,18 @@ def run_case(binary, label, logdir, datadir):
     return True, "", took
 
 
+# The unit testbenches compile through the compiler cache of make mutants, with its settings,
+# so that its unmutated builds of the same testbenches take their objects from there.
+def unit_env():
+    if not shutil.which("ccache"):
+        return None
+    root = Path.cwd()
+    return dict(os.environ, OBJCACHE="ccache", CCACHE_DIR=str(root / "build" / "ccache"), CCACHE_BASEDIR=str(root),
+                CCACHE_NOHASHDIR="1", CCACHE_SLOPPINESS="pch_defines,time_macros,include_file_mtime,include_file_ctime")
+
+
 def run_unit(make, target, logdir):
-    code, out, took = run([make, "--no-print-directory", target], logdir / f"{target}.log")
+    code, out, took = run([make, "--no-print-directory", target], logdir / f"{target}.log", env=unit_env())
     tail = [line for line in out.splitlines() if line.strip()][-1:] or ["no output"]
     if code is None:
         return False, f"time-out after {TIMEOUT} s", took
