@@ -436,8 +436,10 @@ frames.
 The control registers sit in ``eul_csr`` and cannot be written while the
 buffer is armed or running, so the values at arming hold for the run
 without a copy in ``eul_spy``. The buffer window uses the same request and
-answer as the tables. ``eul_spy`` reads the row or status entry, and in the
-next cycle either answers or writes the merged row back. It clears its rows
+answer as the tables. ``eul_spy`` copies the request and the row number
+when an access starts, reads the row or status entry in the next cycle, and
+in the cycle after that either answers or writes the merged row back. The
+copy keeps the ports of the unit off the decode and the merge. It clears its rows
 and entries in the 128 cycles after reset, while ``eul_csr`` holds window
 accesses back.
 
@@ -743,6 +745,14 @@ bank bit, 280 flip-flops fewer. ``eul_trk`` and ``eul_gdl`` keep their
 flip-flops. Their area moves by less than 0.4%, as unchanged units such as
 ``eul_cal`` (+47 µm²) also do between two runs. ``eul_spy`` maps to the
 same netlist as before its assertions and size parameter were added.
+
+For release 2.0 ``eul_spy`` copies the window request and its row number
+into 50 flip-flops of its own, so that its window decode starts from
+registers. ``make synth`` then counts ``eul_spy`` at 157 flip-flops and
+13,012 µm², 12 µm² over its area share, and the block at 138,270
+flip-flops and 206,862 µm² (171,296 µm² of cells and 35,566 µm² in 282 RAM
+macros). The request targets of ``eul_csr`` were named in the same release,
+and its function is unchanged.
 
 The engine pair slots are the first place to look for a saving. Streaming
 the pairs of a condition over two engine cycles, or sharing the window

@@ -254,7 +254,9 @@ it fails, in the known-issues list.
      - ``spy_limits`` (a mode write and a window access while armed and
        while running, each refused with the run unchanged, a start number
        beyond the orbit followed by a disarm, and a window access in the
-       first cycle after the disarm takes effect)
+       first cycle after the disarm takes effect), ``spy_window_timing``
+       (window accesses in the first cycle of idle after a disarm and of
+       done after a run, timed against their bound)
    * - L6
      - The score's features are taken when the jet list of crossing ``n``
        arrives, in cycle 60. Its sorted muons arrive in cycle 46, and the

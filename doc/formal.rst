@@ -352,6 +352,9 @@ guarantee, and each rule is asserted in ``eul_spy``.
        names an entry from 0 to 11
      - ``WindowReqHeldToAck``, ``WindowReqDropsAfterAck``,
        ``WindowEntryInRange``
+   * - the copy of the window request and its row equals the held request
+       while an access is open
+     - ``WindowCopyHeld``
 
 Top-level assertions
 --------------------

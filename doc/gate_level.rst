@@ -429,6 +429,14 @@ records, score conditions), ``pairs`` (1,304 decisions, 336 records) and
 and written through the shared answer) pass with no mismatch and no
 assertion, and the reset check passes (69 s, 3.8 GB).
 
+For release 2.0 ``eul_spy``, which now copies the window request into
+registers of its own, was run on its final RTL with
+``make gls GLS_UNIT=eul_spy GLS_TEST=spy_round_trip GLS_SEED=1`` (6,316
+decisions, 16 records, every lane captured and played back and the buffer
+read through the window) and ``make gls-reset GLS_UNIT=eul_spy``, beside a
+layout and a two-core ``.ci/run``. Both passed with no mismatch and no
+assertion. SPY_WINDOW_RESULT
+
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the
 preparation above, and has not been run again on the units that the taus

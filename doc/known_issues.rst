@@ -36,10 +36,12 @@ Targets not yet met or not yet measured
   ``eul_jet``, ``eul_gdl`` and the sorters meet it routed, in runs
   with fewer columns, groups, blocks, lanes or list entries than the full
   unit, which leave out the area, wire length and buffer trees of the rest.
-  The worst path of the routed reduced ``eul_lnk`` (+87.9 ps, ``lane_en_i``
-  through the link-ready AND to ``ready_o``), the least setup slack of the
-  units routed clean, already passes all 76 enable bits through the AND, and only
-  the lock registers of the lanes not built are left out.
+  The layout top of the reduced ``eul_lnk`` (``syn/eul_lnk_layout.sv``)
+  brings out the 16 built lanes alone and ties the enables of the others,
+  so its link-ready AND has 16 terms. Its worst path, +76.9 ps at WC into
+  ``lane_part_o``, is the least setup slack of the units routed clean. The
+  76-term AND into ``ready_o`` was last timed routed before the spy ports,
+  at +87.9 ps.
   ``eul_gdl`` was run by its sub-units, the pair unit at three of its
   seven lanes, one engine, one algorithm unit and the algorithm table
   routed, which leave out the wiring between them. The e/gamma sorter is
@@ -72,21 +74,30 @@ Targets not yet met or not yet measured
   ``eul_cal``, ``eul_gdl``) were stopped by the kernel for memory beside
   other routes and were started again. A denser pin
   placement, which would allow smaller dies, has not been tried.
-* ``eul_spy`` misses setup at WC by 8.33 ps after routing. On its own
-  floorplan, with the row tiles in facing pairs around 28 um channels, it
-  routes with no DRC violation and no unrouted net and meets hold at both
-  corners (+13.55 ps at BC), after four earlier runs that did not route
-  (``doc/timing.rst``). The failing path runs from the window request
-  through the window decode into the write data of a row tile, with about
-  650 ps of hold buffers on it. Registering the window request inside
-  ``eul_spy`` before it fans out would fix it, and has not been done. The detailed route peaked at 13.7 GB.
-* The reduced ``eul_lnk`` (``NumBuiltLanes 16``) has not been routed with
-  the spy ports. It keeps the 12,521 ports of the full unit, 5,460 of them
-  constant outputs of the lanes not built, and global routing did not
-  converge in four pin settings, the least overflow being 486 cells after
-  about 20 extra iterations with the pins two tracks apart on two layers
-  each way (``doc/timing.rst``). Its routed figures are those before the
-  spy. The change is the playback select in each lane's payload register.
+* ``eul_spy`` has no routed result on its final RTL. Its last routed run,
+  on the RTL before, missed setup at WC by 8.33 ps on one endpoint, from
+  the window request through the window decode into the write data of a
+  row tile, with about 650 ps of hold buffers on it. The window request and
+  its row are now copied into ``eul_spy`` when an access starts, and an
+  access answers a cycle later (5 cycles from the setup phase to
+  ``pready_o``). A first version of the change also registered the merged
+  write row of the tiles (2,660 flip-flops), and its layout stopped in
+  clock tree synthesis: the read data of the tiles reaches those
+  flip-flops hundreds of picoseconds ahead of their clock, and hold repair
+  reached its buffer limit with -335 ps left at 5,727 endpoints
+  (``doc/timing.rst``). The final RTL writes the tiles from the merge as
+  before, and its layout stopped in clock tree synthesis too, on hold at
+  the write data of the row tiles (-281 ps left after 7,192 hold buffers),
+  where the run on the RTL before had repaired hold. Both runs of release
+  2.0 missed, and the best routed figure is the -8.33 ps of the RTL
+  before.
+* The reduced ``eul_lnk`` with the spy ports is routed through its layout
+  top, which keeps the typed ports of the built lanes alone. The reduced run
+  of ``eul_lnk`` itself keeps the 12,521 ports of the full unit, 5,460 of
+  them constant outputs of the lanes not built, and its global routing did
+  not converge in four pin settings (``doc/timing.rst``). No simulation
+  instantiates the layout top, so its assertion that the lanes not built
+  stay idle is not run.
 * Hold repair needs many buffers. The 50 ps clock uncertainty of
   ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
   50 ps hold time, so about 2,000 endpoints of a unit need 20 to 70 ps of
@@ -112,13 +123,14 @@ Targets not yet met or not yet measured
   slack of the routed units. The full unit has not been routed.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
-  by ``make synth``. The block total (138,220, with pair conditions,
+  by ``make synth``. The block total (138,270, with pair conditions,
   rate counters, the taus, the track vertex and isolation, the
   boosted-tree score and the spy and playback buffers) is under the limit
-  by 11,780. ``eul_spy`` takes 107 of its 1,500 and 12,949 of its
-  13,000 µm², 51 µm² under its share, and its changes to ``eul_lnk`` and
-  ``eul_csr`` took 220 of the 846 flip-flops left of the decision, readout
-  and register share.
+  by 11,730. ``eul_spy`` takes 157 of its 1,500 flip-flops and 13,012 µm²,
+  12 µm² over its area share of 13,000 µm² since the copy of the window
+  request (50 flip-flops), and its changes to ``eul_lnk`` and ``eul_csr``
+  took 220 of the 846 flip-flops left of the decision, readout and register
+  share.
 * The 80 register-file tiles of the ``eul_gdl`` condition and algorithm
   tables are half full (16 of 32 rows). A tile returns one row per cycle,
   and the active bank's eight rows must be read in eight of the ten cycles
@@ -363,11 +375,16 @@ Sign-off runs
   score. Its detailed route (about 14 GB) did not fit beside the other
   layouts in the machine's memory (``doc/timing.rst``), so its routed result
   is that of the RTL before the taus.
-* ``eul_csr``, ``eul_trk``, ``eul_bdt``, ``eul_daq`` and the table-access
-  answer of ``eul_gdl`` were changed by the review of the RTL and have not
-  been routed again, so their routed results are those of the text before
-  it. Their netlists pass at gate level with a test that exercises the
-  change (``doc/gate_level.rst``).
+* ``eul_daq`` and ``eul_bdt`` are routed clean on their final text.
+  ``eul_csr``, ``eul_trk`` and the table-access answer of ``eul_gdl`` were
+  changed by the review of the RTL and have not been routed again, so their
+  routed results are those of the text before it. ``eul_csr`` changed once
+  more by named request targets, proved equivalent to the text before by
+  Yosys (``doc/timing.rst``, Release 2.0). Their netlists pass at gate level
+  with a test that exercises the review's change (``doc/gate_level.rst``).
+* ``smoke`` on the whole netlist was not tried again for release 2.0. Its
+  build takes about 23 GB, the memory of the build machine, and the machine
+  was taken by layouts for the whole of the release work.
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the

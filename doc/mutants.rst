@@ -417,6 +417,16 @@ that is left of the e/gamma hold of ``eul_bdt``, and its proof was reworked
 (Proofs under the input rules of a unit). Of the 52 active rows, 28 are in
 control and 24 in data lines.
 
+For release 2.0 the window of ``eul_spy`` takes its request from a copy in
+the unit (``win_q``), so the lines of ``m46`` to ``m48`` now read
+``win_q`` where they read ``req_i``, and ``m18`` moved with the named
+request targets of ``eul_csr``. Their lines and texts were set by hand to
+the lines that hold the same fault on the new text (``m46`` the lane half
+bit of the window word, ``m47`` the write condition of a window access,
+``m48`` the run's row write dropped from the write enable), and
+``m46`` to ``m49`` and ``m18`` were run again with
+``python3 dv/mutants/run.py --rows``: all five killed by their tests.
+
 The track change moved the window bounds and the window test of
 ``eul_trk`` into the functions ``make_window`` and ``in_window``, which
 serve the matching and the isolation window. The old text of ``m07``,

@@ -670,8 +670,8 @@ same path, because the minimum input delay of 300 ps is short against the
 It is the only failing endpoint, and the next has +21.8 ps. The fix belongs
 in the RTL: the window request (its select and write data) can be
 registered inside ``eul_spy`` before it fans out to the lane selects,
-because a window access waits several cycles for its row anyway. That change, and a run on it, have not
-been made.
+because a window access waits several cycles for its row anyway. The
+change and its runs are under Release 2.0.
 
 The reduced ``eul_lnk`` keeps every port of the full unit, now 12,521 with
 the lane words out and the playback inputs, and 5,460 of them are the
@@ -843,6 +843,50 @@ instances, 3,873.8 µm² of standard cells and its 23 register-file tiles,
 ps at WC, no DRC violation and no unrouted net. Both rows of Routed results
 are these runs. The sorters changed only by an assertion (``OutHeld``),
 which synthesis leaves out, so no sorter shape was routed again.
+
+``eul_spy`` now copies the window request and its row into registers of
+its own when an access starts, so the decode and the merge of a window
+write start from flip-flops of the unit. Two runs were made on its own
+floorplan (``make pnr UNIT=eul_spy``, ``NUM_CORES=4``):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - RTL
+     - Result
+   * - 6
+     - request copy, and the tile write ports (enable, address and the
+       merged row of 2,660 bits) from registers
+     - stopped in clock tree synthesis: 5,727 endpoints with hold
+       violations, the worst -559 ps, and hold repair reached its buffer
+       limit (RSZ-0060) after 8,268 buffers with -335 ps left at
+       ``row_wdata_q``
+   * - 7
+     - request copy, tile write ports from the merge as in run 5
+     - stopped in clock tree synthesis: 3,154 endpoints with hold
+       violations, the worst -378 ps at the write data of a row tile, and
+       hold repair reached its buffer limit after 7,192 buffers with -281
+       ps left
+
+Run 6 failed because the clock reaches the flip-flops of the wide die
+through eight buffers and the tiles through four. The read data of a tile
+then reaches the merged-row registers far ahead of their clock, and the
+window request, an input with 300 ps of minimum delay, reaches the copy
+registers 516 ps early. The final RTL keeps the copy of the request and
+writes the tiles from the merge of the read data as run 5 did, so the
+failing path of run 5 now starts at ``win_q`` instead of ``req_i``. Run 7
+on that RTL also stopped in clock tree synthesis, on hold at the write
+data of the row tiles, where run 5 had repaired hold with the same
+settings. Its worst endpoints are the write data of the tiles of columns
+18 to 21. The startpoints of those paths were not reported (the lane
+words from their input ports, the window copy and the read data of the
+tile all reach that pin), and the cause of the
+difference from run 5 was not found in the time of this release, and
+``eul_spy`` has no routed result on its final RTL after these two runs.
+The best routed figure remains that of run 5. ``make synth`` gives
+``eul_spy`` 894.8 ps of slack before placement (the lane timebase into the
+status tiles).
 
 ``eul_csr`` changed again for release 2.0, by named request targets in
 place of bit numbers. Yosys proved the new text equivalent to the old at

@@ -126,16 +126,15 @@ requirements: the tau candidates, the z-vertex association of tracks, the
 track-based isolation, the boosted-tree score and the spy and playback
 buffers. The track word was revised for the track features, and the record
 grew to 29 beats for the score. Every feature above is built and tested at
-the top level against the reference model. `doc/known_issues.rst` lists no
-data corruption and no hang. It lists the unmet targets, the limits of the
-checks and the sign-off runs not yet made on the present RTL: `eul_spy` is
-routed with no DRC violation but misses setup at WC by 8.33 ps, the reduced
-`eul_lnk` with the spy ports, the condition table of `eul_gdl` at 65
-register files and the reduced whole `eul_gdl` with the taus and the score
-have no routed result, the units changed by the review of the RTL (`eul_csr`,
-`eul_trk`, `eul_bdt`, `eul_daq` and the table-access answer of `eul_gdl`)
-have not been routed again, and `smoke` has not finished on the whole
-netlist.
+the top level against the reference model, and `doc/known_issues.rst` lists
+no data corruption and no hang. Release 2.0 is not stated yet, because
+these sign-off runs have no passing result on the present RTL: the layout
+of `eul_spy` (two runs of its changed window stopped in clock tree
+synthesis on hold at the write data of its row tiles, and the last routed
+run, on the RTL before, missed setup at WC by 8.33 ps), the condition table
+of `eul_gdl` at 65 register files, the reduced whole `eul_gdl` with the
+taus and the score, `eul_csr` and `eul_trk` as changed by the review of the
+RTL, and `smoke` on the whole netlist.
 
 ## Measured results
 
@@ -149,10 +148,10 @@ netlist.
 | formal proofs | 14 of 14 pass, 13 by k-induction, among them the spy run at two lanes (`spy_run`), and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | of 52 active rows, 8 of them drawn from the changed lines of `eul_trk`, `eul_bdt`, `eul_gdl` and `eul_csr`: 46 killed, 4 proved equivalent (`m16` by `eqy`, `m09` and `m33` under the input rules of `eul_muo`, `m44` under the list rule of `eul_bdt`), 2 waived (`m14`, `m41`), 0 survived, in 1,337 s of the two-core `.ci/run` (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
 | CI run | 219 passed, 0 failed in 42 min 4 s on a clean clone with an empty HOME on two cores (`taskset -c 0,1`), beside a layout, a synthesis run and gate-level builds; `make mutants` took 1,337 s of it | under an hour on two cores, aim half an hour | `.ci/run` |
-| flip-flops outside RAM macros | 138,220 (138,720 before the review of the RTL removed the constant bank flip-flops of `eul_csr`, its repeated request registers and three feature holds of `eul_bdt`) | under 150,000 | `make synth` |
-| area | 206,972 µm² (171,406 µm² of standard cells and 35,566 µm² in 282 RAM macros) | least area | `make synth` |
-| later features against their shares | taus 8,659 flip-flops and 9,441 µm², track vertex and isolation 1,767 and 5,700 µm² (over its area share, listed), `eul_bdt` 2,147 and 5,048 µm², `eul_spy` 107 and 12,949 µm² (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
-| setup at 2.5 ns before placement, data pins only | met by every unit, least slack 821 ps (`eul_spy`, lane timebase to the status tiles) | 400 MHz | `make synth` |
-| setup and hold at 2.5 ns, routed | every unit and sorter shape routed clean at both corners, whole or at the reduced sizes of `doc/timing.rst`, on the RTL before the review of the RTL, except the runs listed under Release; `eul_spy` routed with no DRC violation, hold met, setup -8.33 ps at WC | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
-| gate level, one unit's netlist at a time | `smoke` or a test of the latest change and the reset check from X pass with each unit's netlist in place of its RTL, on the RTL that last changed it: `eul_bdt` and `eul_daq` with `bdt_random`, `eul_csr` with `csr_map`, `eul_trk` with `trk_vertex`, `eul_gdl` with `smoke`, `tau_menus`, `bdt_score_cond`, `pairs` and `csr_map` (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
+| flip-flops outside RAM macros | 138,270, 50 of them added by the copy of the window request in `eul_spy` | under 150,000 | `make synth` |
+| area | 206,862 µm² (171,296 µm² of standard cells and 35,566 µm² in 282 RAM macros) | least area | `make synth` |
+| later features against their shares | taus 8,659 flip-flops and 9,441 µm², track vertex and isolation 1,767 and 5,700 µm² (over its area share, listed), `eul_bdt` 2,147 and 5,048 µm², `eul_spy` 157 and 13,012 µm² (12 µm² over its area share, listed) (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
+| setup at 2.5 ns before placement, data pins only | met by every unit, least slack 889.8 ps (`eul_csr`, `paddr_i` into the access register) | 400 MHz | `make synth` |
+| setup and hold at 2.5 ns, routed | every unit and sorter shape routed clean at both corners, whole or at the reduced sizes of `doc/timing.rst` (the reduced `eul_lnk` through a layout top that brings out its built lanes), `eul_daq` and `eul_bdt` on their final text, except the runs listed under Release | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
+| gate level, one unit's netlist at a time | `smoke` or a test of the latest change and the reset check from X pass with each unit's netlist in place of its RTL, on the RTL that last changed it: `eul_bdt` and `eul_daq` with `bdt_random`, `eul_csr` with `csr_map` (before its request targets were named, which Yosys proved equivalent), `eul_trk` with `trk_vertex`, `eul_spy` with `spy_round_trip`, `eul_gdl` with `smoke`, `tau_menus`, `bdt_score_cond`, `pairs` and `csr_map` (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
 | gate level, whole netlist | reset from X passes on the netlist of release 1.0; `smoke` on the whole netlist has not finished (`doc/gate_level.rst`) | one top-level test passes and reset from X leaves every control output known | `make gls-reset`, `make gls` |
