@@ -435,7 +435,9 @@ registers of its own, was run on its final RTL with
 decisions, 16 records, every lane captured and played back and the buffer
 read through the window) and ``make gls-reset GLS_UNIT=eul_spy``, beside a
 layout and a two-core ``.ci/run``. Both passed with no mismatch and no
-assertion. SPY_WINDOW_RESULT
+assertion. ``make gls GLS_UNIT=eul_spy GLS_TEST=spy_window_timing
+GLS_SEED=1`` then passed on the same netlist (579 decisions, every window
+access within its bound and every window read equal to the model's).
 
 The reset check from X (``make gls-reset GLS_UNIT=<unit>``) passed on every
 unit, on all but ``eul_tcs`` with the netlist as Yosys wrote it before the
