@@ -153,5 +153,5 @@ RTL, and `smoke` on the whole netlist.
 | later features against their shares | taus 8,659 flip-flops and 9,441 µm², track vertex and isolation 1,767 and 5,700 µm² (over its area share, listed), `eul_bdt` 2,147 and 5,048 µm², `eul_spy` 157 and 13,012 µm² (12 µm² over its area share, listed) (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
 | setup at 2.5 ns before placement, data pins only | met by every unit, least slack 889.8 ps (`eul_csr`, `paddr_i` into the access register) | 400 MHz | `make synth` |
 | setup and hold at 2.5 ns, routed | every unit and sorter shape routed clean at both corners, whole or at the reduced sizes of `doc/timing.rst` (the reduced `eul_lnk` through a layout top that brings out its built lanes), `eul_daq` and `eul_bdt` on their final text, except the runs listed under Release | 400 MHz, hold met at BC and WC, every unit | `make pnr`, `make pnr-report` |
-| gate level, one unit's netlist at a time | `smoke` or a test of the latest change and the reset check from X pass with each unit's netlist in place of its RTL, on the RTL that last changed it: `eul_bdt` and `eul_daq` with `bdt_random`, `eul_csr` with `csr_map` (before its request targets were named, which Yosys proved equivalent), `eul_trk` with `trk_vertex`, `eul_spy` with `spy_round_trip`, `eul_gdl` with `smoke`, `tau_menus`, `bdt_score_cond`, `pairs` and `csr_map` (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
+| gate level, one unit's netlist at a time | `smoke` or a test of the latest change and the reset check from X pass with each unit's netlist in place of its RTL, on the RTL that last changed it: `eul_bdt` and `eul_daq` with `bdt_random`, `eul_csr` with `csr_map` (before its request targets were named, which Yosys proved equivalent), `eul_trk` with `trk_vertex`, `eul_spy` with `spy_round_trip` and `spy_window_timing`, `eul_gdl` with `smoke`, `tau_menus`, `bdt_score_cond`, `pairs` and `csr_map` (`doc/gate_level.rst`) | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
 | gate level, whole netlist | reset from X passes on the netlist of release 1.0; `smoke` on the whole netlist has not finished (`doc/gate_level.rst`) | one top-level test passes and reset from X leaves every control output known | `make gls-reset`, `make gls` |
