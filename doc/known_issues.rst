@@ -12,15 +12,18 @@ of the requirements is left unbuilt.
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* ``.ci/run`` of the present tree took 42 min 4 s on two cores
+* ``.ci/run`` of the present tree took 54 min 21 s on two cores
   (``taskset -c 0,1``) with a cold compiler cache and an empty HOME, beside
-  the end of a layout, a synthesis run and gate-level builds, of which
-  ``make mutants`` took 1,337 s (403 s of it the cold base build of its
-  harness). It is under the hour of the requirements and over the half hour
-  aimed at. With the spy and playback buffer it took 46 min 52 s beside two
-  layouts. It has not been measured with nothing else running. It was
-  measured before the unit testbenches of ``make test`` were compiled
-  through the compiler cache of ``make mutants`` (Mutants, Running).
+  gate-level builds, layouts and test builds on the other six cores, and
+  ``make mutants`` took 1,278 s of it. The tree before release 2.0 took
+  41 min 28 s in the same way beside two layouts. Both are under the hour
+  of the requirements and over the half hour aimed at. Neither was measured
+  with nothing else running, because layouts held the other cores for the
+  whole of the release work, so where the time goes has not been measured
+  step by step. The one reduction made, compiling the unit testbenches of
+  ``make test`` through the compiler cache of ``make mutants`` (Mutants,
+  Running), drops no check, and its saving was not measured apart from
+  the load of the other cores.
 * 400 MHz is not demonstrated for the whole block as one placed design.
   ``make synth`` times the data pins of the netlist before placement.
   Recovery and removal at the reset pins are not timed there, and every net

@@ -141,13 +141,13 @@ RTL, and `smoke` on the whole netlist.
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins | at most 100, constant | `make test` |
-| regression | 216 passed, 0 failed: 209 top-level runs of 62 tests on the build with coverage, the harness build, 5 unit testbenches and the model's self-test | all pass | `make test` |
+| regression | 219 passed, 0 failed: 212 top-level runs of 63 tests on the build with coverage, the harness build, 5 unit testbenches and the model's self-test | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | above 95% on every seed of `eg_efficiency` | 95% | `make test` |
-| line and branch coverage after exclusions | 99.9% of lines (1,020/1,021) and 100.0% of branches (1,212/1,212), every unit at 90% or above (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
+| line and branch coverage after exclusions | 99.9% of lines (1,025/1,026) and 100.0% of branches (1,214/1,214), every unit at 90% or above (`doc/coverage.rst`) | 90%, in total and per unit | `make coverage` |
 | cover points of the test plan | 147 of 147 hit | all hit | `make coverage` |
 | formal proofs | 14 of 14 pass, 13 by k-induction, among them the spy run at two lanes (`spy_run`), and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
-| mutants (deliberate test bugs on copies of the RTL) | of 52 active rows, 8 of them drawn from the changed lines of `eul_trk`, `eul_bdt`, `eul_gdl` and `eul_csr`: 46 killed, 4 proved equivalent (`m16` by `eqy`, `m09` and `m33` under the input rules of `eul_muo`, `m44` under the list rule of `eul_bdt`), 2 waived (`m14`, `m41`), 0 survived, in 1,337 s of the two-core `.ci/run` (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 219 passed, 0 failed in 42 min 4 s on a clean clone with an empty HOME on two cores (`taskset -c 0,1`), beside a layout, a synthesis run and gate-level builds; `make mutants` took 1,337 s of it | under an hour on two cores, aim half an hour | `.ci/run` |
+| mutants (deliberate test bugs on copies of the RTL) | of 52 active rows, 8 of them drawn from the changed lines of `eul_trk`, `eul_bdt`, `eul_gdl` and `eul_csr`: 46 killed, 4 proved equivalent (`m16` by `eqy`, `m09` and `m33` under the input rules of `eul_muo`, `m44` under the list rule of `eul_bdt`), 2 waived (`m14`, `m41`), 0 survived, in 1,278 s of the two-core `.ci/run` (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
+| CI run | 222 passed, 0 failed in 54 min 21 s on a clean clone with an empty HOME on two cores (`taskset -c 0,1`), beside gate-level builds and layouts on the other cores; 41 min 28 s for the tree before release 2.0 beside two layouts (`doc/known_issues.rst`) | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 138,270, 50 of them added by the copy of the window request in `eul_spy` | under 150,000 | `make synth` |
 | area | 206,862 µm² (171,296 µm² of standard cells and 35,566 µm² in 282 RAM macros) | least area | `make synth` |
 | later features against their shares | taus 8,659 flip-flops and 9,441 µm², track vertex and isolation 1,767 and 5,700 µm² (over its area share, listed), `eul_bdt` 2,147 and 5,048 µm², `eul_spy` 157 and 13,012 µm² (12 µm² over its area share, listed) (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
