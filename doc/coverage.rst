@@ -484,7 +484,11 @@ feature holds of ``eul_bdt`` and the tests ``csr_map`` and ``spy_run``,
 a time) gives 1,020 of 1,021 line points (99.9%) and 1,212 of 1,212 branch
 points (100.0%), with all 147 required cover points hit. The table is that
 run. The new units ``eul_trk_vtx``, ``eul_gdl_word`` and ``eul_csr_regs``
-are at 100% of their lines and branches.
+are at 100% of their lines and branches. With the copy of the window
+request in ``eul_spy`` and the test ``spy_window_timing``, the two-core
+``.ci/run`` gave 1,025 of 1,026 line points and 1,214 of 1,214 branch
+points, with all 147 required cover points hit. The per-unit table below
+was not written again from that run.
 Every unit meets 90% of its lines and of its branches. ``eul_top`` is not
 measured, for the reason given under What is counted.
 
