@@ -12,18 +12,23 @@ of the requirements is left unbuilt.
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* ``.ci/run`` of the present tree took 54 min 21 s on two cores
-  (``taskset -c 0,1``) with a cold compiler cache and an empty HOME, beside
-  gate-level builds, layouts and test builds on the other six cores, and
-  ``make mutants`` took 1,278 s of it. The tree before release 2.0 took
-  41 min 28 s in the same way beside two layouts. Both are under the hour
-  of the requirements and over the half hour aimed at. Neither was measured
-  with nothing else running, because layouts held the other cores for the
-  whole of the release work, so where the time goes has not been measured
-  step by step. The one reduction made, compiling the unit testbenches of
+* ``.ci/run`` is under the hour of the requirements and over the half hour
+  aimed at. The run on a clean clone of the present code passed on cores 0
+  and 1 in 54 min 21 s, but another ``.ci/run`` shared those two cores for
+  its first 22 minutes, so that time is not a measure of the tree. The tree
+  before release 2.0 took 41 min 28 s on cores 0 and 1 beside two layouts,
+  and 40 min 26 s on cores 6 and 7 beside other work. With the one
+  reduction of release 2.0, which compiles the unit testbenches of
   ``make test`` through the compiler cache of ``make mutants`` (Mutants,
-  Running), drops no check, and its saving was not measured apart from
-  the load of the other cores.
+  Running), the same run on cores 6 and 7 took 39 min 58 s, with
+  ``make mutants`` down from 1,317 s to 1,230 s. Both differences are within
+  the spread of runs on a loaded machine. No run was made with nothing else
+  running. From the log of the 41 min 28 s run, ``make test`` took 15.5
+  minutes (the coverage build 4.1, the regression 9.3, the unit testbenches
+  2.2), ``make formal`` 2.9 and ``make mutants`` 22.2, of which the base
+  harness build took 376 s and the proofs of ``m09``, ``m16`` and ``m33``
+  906 s of thread time. The testbench objects of ``make test`` could serve
+  the mutant harness too (about a minute), which has not been done.
 * 400 MHz is not demonstrated for the whole block as one placed design.
   ``make synth`` times the data pins of the netlist before placement.
   Recovery and removal at the reset pins are not timed there, and every net

@@ -147,7 +147,7 @@ RTL, and `smoke` on the whole netlist.
 | cover points of the test plan | 147 of 147 hit | all hit | `make coverage` |
 | formal proofs | 14 of 14 pass, 13 by k-induction, among them the spy run at two lanes (`spy_run`), and the covers of `daq_order_cover` (`doc/formal.rst`) | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | of 52 active rows, 8 of them drawn from the changed lines of `eul_trk`, `eul_bdt`, `eul_gdl` and `eul_csr`: 46 killed, 4 proved equivalent (`m16` by `eqy`, `m09` and `m33` under the input rules of `eul_muo`, `m44` under the list rule of `eul_bdt`), 2 waived (`m14`, `m41`), 0 survived, in 1,278 s of the two-core `.ci/run` (`doc/mutants.rst`) | 30 faults, each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 222 passed, 0 failed in 54 min 21 s on a clean clone with an empty HOME on two cores (`taskset -c 0,1`), beside gate-level builds and layouts on the other cores; 41 min 28 s for the tree before release 2.0 beside two layouts (`doc/known_issues.rst`) | under an hour on two cores, aim half an hour | `.ci/run` |
+| CI run | 222 passed, 0 failed on a clean clone with an empty HOME on two cores (`taskset -c 0,1`); its 54 min 21 s is not a measure, because another CI run shared those cores for its first 22 minutes. The same run on two other cores took 40 min 26 s before the one reduction of release 2.0 and 39 min 58 s after it, beside other work (`doc/known_issues.rst`) | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 138,270, 50 of them added by the copy of the window request in `eul_spy` | under 150,000 | `make synth` |
 | area | 206,862 µm² (171,296 µm² of standard cells and 35,566 µm² in 282 RAM macros) | least area | `make synth` |
 | later features against their shares | taus 8,659 flip-flops and 9,441 µm², track vertex and isolation 1,767 and 5,700 µm² (over its area share, listed), `eul_bdt` 2,147 and 5,048 µm², `eul_spy` 157 and 13,012 µm² (12 µm² over its area share, listed) (`doc/architecture.rst`, Area) | the shares of the architecture | `make synth` |
