@@ -184,24 +184,26 @@ def main():
 
     if args.coverage:
         record.unlink(missing_ok=True)
-    error = ""
-    if args.build:
-        log = binary.parent / "build.log"
-        code, _, took = run([make, "--no-print-directory", "-j", str(args.build_jobs), args.build], log, 3600)
-        error = "" if code == 0 else f"build of the harness failed, see {log}"
-        note("build harness", code == 0, "", took)
-    if not error and not binary.exists():
-        error = f"missing binary {binary}"
-    if args.coverage:
-        shutil.rmtree(datadir, ignore_errors=True)
-        built = digest(binary)
 
-    # the unit testbenches queue behind the runs, and results print in list order
+    # the unit testbenches start first, so that their builds share the cores with the harness
+    # build, and results print in list order
     with ThreadPoolExecutor(max(1, args.jobs)) as pool:
-        runs = {} if error else {label: pool.submit(run_case, binary, label, logdir, args.coverage and datadir)
-                                 for label in cases}
         units = {} if args.no_units else {target: pool.submit(run_unit, make, target, logdir)
                                           for target in unit_targets()}
+        error = ""
+        if args.build:
+            log = binary.parent / "build.log"
+            code, _, took = run([make, "--no-print-directory", "-j", str(args.build_jobs), args.build], log, 3600)
+            error = "" if code == 0 else f"build of the harness failed, see {log}"
+            note("build harness", code == 0, "", took)
+        if not error and not binary.exists():
+            error = f"missing binary {binary}"
+        if args.coverage:
+            shutil.rmtree(datadir, ignore_errors=True)
+            built = digest(binary)
+
+        runs = {} if error else {label: pool.submit(run_case, binary, label, logdir, args.coverage and datadir)
+                                 for label in cases}
         for label in cases:
             if error:
                 note(label, False, error)
