@@ -226,9 +226,11 @@ matched nets into partitions and proves each partition by itself, with its
 inputs shared by gold and gate. A register without a reset value is
 undefined in gold at power-up, and an undefined gold output matches any
 gate value. Each partition is proved by ``sby`` with ``yosys-smtbmc`` on
-Bitwuzla, as a base case of 10 steps from power-up and an induction step of
-the same length. A counterexample, an induction that does not close or an
-error in any partition fails the proof.
+Bitwuzla, as a base case of two steps from power-up and an induction step
+of the same length. k-induction is sound at any length at which both pass,
+so a partition that would need a longer induction fails the proof and never
+passes it. A counterexample, an induction that does not close or an error
+in any partition fails the proof.
 
 The ``sat`` strategy of ``eqy`` is not used, because it cannot fail on a
 partition that holds a register. It calls the Yosys ``sat`` command with
@@ -252,6 +254,14 @@ on two cores, and took 212 s (failed) and 215 s (equivalent). Most
 partitions take a few seconds. The output delay line ``out_q`` takes about
 a minute, nearly all of it in the base case, for which Yices needed five
 minutes. These runs are not part of ``make mutants``.
+
+The length was 10 steps until release 2.0, when it was lowered to two to
+shorten ``make mutants``. The proof of ``m16`` at length 10 took 326 s of
+processor time in a two-core ``.ci/run``, nearly all of it in ``out_q``
+and in the start-up of ``sby`` for each partition. At length two, the
+proof of ``m16`` passed all 60 partitions in 137 s on one core, and the
+fault of ``m17`` failed in the partition of ``use_prev2_q``, both run by
+hand with the configuration that the runner writes.
 
 Proofs under the input rules of a unit
 --------------------------------------

@@ -480,7 +480,8 @@ def prove_eqy(row, workdir, log):
         # one partition for each matched net instead of one for each of its bits, a fiftieth of the runs
         # not the sat strategy of eqy, which sets the first state of the gold registers undefined and also
         # requires it defined, so a partition that holds a register has no model and always passes
-        f.write("[partition *]\nmerge * \\0\n\n[strategy sby]\nuse sby\nengine smtbmc bitwuzla\ndepth 10\n")
+        # k-induction of two steps: a partition that needs a longer induction fails, it never passes
+        f.write("[partition *]\nmerge * \\0\n\n[strategy sby]\nuse sby\nengine smtbmc bitwuzla\ndepth 2\n")
     code = run(["eqy", "-f", "-j", "1", "-d", os.path.join(workdir, "proof"), config], workdir, log, PROOF_TIMEOUT)
     if code is None:
         return "proof time-out"
