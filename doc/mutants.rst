@@ -286,13 +286,27 @@ exceptions, each with the reason it is never read while it lasts: the
 isolation sums and their valid flag until the first sum of a row 0 after
 reset, and the finished-set pointer until the first complete candidate set
 after reset.
+One more assertion lets the induction close in a single step: whenever the
+gold copy holds the first sum of a row 0, the valid flags of the sums are
+equal in both copies. Without it, a 1-step induction failed on the equality
+of the isolation sums for ``m09``.
 
 ``dv/mutants/muo_equiv.sby`` has two tasks. ``prove`` is a k-induction at
-depth 4 with Bitwuzla. ``cover`` must reach, within 40 cycles, a muon set
-with an isolated muon, and a muon set with a non-isolated muon after a
-reset in mid-run, so that the assumptions are shown to leave whole
-crossings possible. The cover task runs on Yices, which reaches both
-covers (at steps 22 and 32) in a fraction of the time that Bitwuzla needs.
+depth 1 with Bitwuzla. Nearly all of its time goes to the induction step,
+because the base case at depth 1 checks only the power-up state. In a run
+of ``python3 dv/mutants/run.py --jobs 1 --rows m09,m33`` on one core, the
+``prove`` task took 130 s of processor time for ``m09`` and 151 s for
+``m33``, and the two rows 214 s and 246 s. The same run at depth 4, before
+the added assertion, took 518 s and 276 s for ``prove`` and 611 s and 376 s
+for the rows. Its base case ran for 291 s for ``m09`` and 2 s for ``m33``,
+and its induction closed with two steps. The ``cover`` figure that ``sby``
+prints when both tasks run in one call includes the time of ``prove``.
+
+``cover`` must reach, within 40 cycles, a muon set with an isolated muon,
+and a muon set with a non-isolated muon after a reset in mid-run, so that
+the assumptions are shown to leave whole crossings possible. The cover
+task runs on Yices, which reaches both covers (at steps 22 and 32) in a
+fraction of the time that Bitwuzla needs.
 
 The assumptions are checked in simulation, by the assertions of
 ``eul_muo`` in every top-level test. They are not proved for the units that
@@ -309,8 +323,15 @@ reset, the first finished-set pointer after reset forced to 1, and the
 candidate write selected by the finished set instead of the filling set.
 For the last two, a bounded check of the port equality alone found the
 difference at cycle 22. The fifth, a changed reset value of ``iso_set_q``,
-fails on the register equality at the first step. These runs are not part
-of ``make mutants``.
+fails on the register equality at the first step. After the depth was
+lowered to 1, the same six runs were made again on copies made anew by
+hand, with the same outcome. The unmutated unit passed. The induction step
+failed for each faulty copy, on the equality of ``iso_q`` (compare),
+``iso_acc_q`` (accumulators), ``done_set_q`` (first finished-set pointer),
+``cand_q`` (candidate write) and ``iso_set_q`` (reset value). A copy of ``m33`` with the isolation
+compare also changed to ``<`` failed on ``iso_q``. At depth 1 a failed
+induction step gives no trace from reset, so these runs show only that the
+proof does not pass. These runs are not part of ``make mutants``.
 
 ``dv/mutants/bdt_equiv.sv`` puts ``eul_bdt`` and its mutated copy side by
 side in the same way, with a reset in the first cycle, and assumes one rule
@@ -637,9 +658,9 @@ were timed by their own tools.
      - 616 s
      - 368 s for ``prove`` and 148 s for ``cover``
 
-The ``prove`` task of ``muo_equiv`` is unchanged. Most of its time goes to
-the base case at the fourth step, because the same task at depth 3 passed
-its base case in 7 s. In that loaded run a top-level mutant took 8 to 76 s (50 to 73 s for a
+The ``prove`` task of ``muo_equiv`` was unchanged, at depth 4. Most of its
+time went to the base case at the fourth step, because the same task at
+depth 3 passed its base case in 7 s. In that loaded run a top-level mutant took 8 to 76 s (50 to 73 s for a
 unit that the top still held) and a unit testbench mutant 41 to 151 s, where ``m10``,
 ``m12`` and ``m27`` now run on the ``eul_lnk`` testbench.
 

@@ -5,7 +5,7 @@ cover
 
 [options]
 prove: mode prove
-prove: depth 4
+prove: depth 1
 cover: mode cover
 cover: depth 40
 

@@ -143,6 +143,9 @@ module muo_equiv
       if (st_row_i.hdr.valid && (st_row_i.hdr.row == RowW'(1))) begin
         assert (u_gold.sum_valid_q && u_gold.sum_first_q);
       end
+      if (u_gold.sum_first_q) begin
+        assert (u_gold.sum_valid_q == u_gate.sum_valid_q);
+      end
       if (u_gold.done_any_q) begin
         assert (u_gold.done_set_q == u_gate.done_set_q);
       end
