@@ -12,30 +12,33 @@ of the requirements is left unbuilt.
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* ``.ci/run`` has not been measured on an otherwise idle machine, and its
-  last run took over the hour of the requirements on a loaded one. On a
-  clean clone of the present code it passed (222 passed, 0 failed) on cores
-  0 and 1 in 62 min 22 s, beside two detailed routes on the other six cores
-  (four and then six router threads) that held up to 13 GB of the memory:
-  ``make lint`` and ``make elab`` 2 minutes, ``make test`` 24, ``make
-  coverage`` 5, ``make formal`` 3 and ``make mutants`` 31. The code that CI
-  runs has not changed since the runs below, which took about 40 minutes,
-  so the difference is the load of the machine. An earlier run on cores 0
-  and 1 took 54 min 21 s while another ``.ci/run`` shared those two cores
-  for its first 22 minutes. The tree
-  before release 2.0 took 41 min 28 s on cores 0 and 1 beside two layouts,
-  and 40 min 26 s on cores 6 and 7 beside other work. With the one
-  reduction of release 2.0, which compiles the unit testbenches of
-  ``make test`` through the compiler cache of ``make mutants`` (Mutants,
-  Running), the same run on cores 6 and 7 took 39 min 58 s, with
-  ``make mutants`` down from 1,317 s to 1,230 s. Both differences are within
-  the spread of runs on a loaded machine. No run was made with nothing else
-  running. From the log of the 41 min 28 s run, ``make test`` took 15.5
-  minutes (the coverage build 4.1, the regression 9.3, the unit testbenches
-  2.2), ``make formal`` 2.9 and ``make mutants`` 22.2, of which the base
-  harness build took 376 s and the proofs of ``m09``, ``m16`` and ``m33``
-  906 s of thread time. The testbench objects of ``make test`` could serve
-  the mutant harness too (about a minute), which has not been done.
+* ``.ci/run`` is over the aim of half an hour on two cores. On a clean
+  clone with an empty HOME on cores 0 and 1 of the development machine
+  (``taskset -c 0,1``), with nothing else running, it passed (222 passed,
+  0 failed) in 61 min 26 s, over the limit of an hour. ``make lint`` and
+  ``make elab`` took 1 min, ``make test`` 23.5 (the coverage build 5.9,
+  the 212 top-level runs 13.2 and the unit testbenches 4.4 after them),
+  ``make coverage`` 0.2, ``make formal`` 5.1 and ``make mutants`` 31.5.
+  Of ``make mutants``, the base build of the mutant harness took 568 s,
+  and the proofs of ``m09``, ``m16`` and ``m33`` 722 s, 326 s and 322 s of
+  one of the two threads. Every stage kept both cores busy, the
+  regression nearly all of its time, so the time is processor time. The
+  spy tests take 44 percent of the regression, with up to 236,000 cycles
+  a run, and a profile of ``spy_mixed`` put four fifths of its time in the
+  verilated design. Three changes then cut processor time without
+  dropping a check or a test: the unit testbenches of ``make test`` start
+  beside the build of the harness instead of after the regression, the
+  partitions of the ``eqy`` proof of ``m16`` are proved by two-step instead
+  of ten-step induction, and ``muo_equiv`` closes by one-step induction
+  with one more assertion (``doc/mutants.rst``). With them ``.ci/run``
+  passed on a clean clone, on the same two cores, in 51 min 0 s, beside the
+  detailed routes of ``eul_trk`` and then of the reduced ``eul_gdl`` on
+  four other cores: ``make test`` 22.2 min, ``make formal`` 4.6 and ``make
+  mutants`` 22.6, with the three proofs at 289 s, 145 s and 228 s. Runs of
+  the code before these changes took 40 to 62 minutes on the same two
+  cores on earlier days, beside other work, and the idle run above took as
+  long as the loaded run before it, so the speed of the machine varies
+  from day to day by about half.
 * 400 MHz is not demonstrated for the whole block as one placed design.
   ``make synth`` times the data pins of the netlist before placement.
   Recovery and removal at the reset pins are not timed there, and every net
@@ -62,12 +65,10 @@ Targets not yet met or not yet measured
   routed, which leave out the wiring between them. The e/gamma sorter is
   routed at 20 of its 32 inputs and 6 of its 12 list entries.
 * The detailed route of ``eul_trk`` with the track vertex and isolation
-  (78,795 instances) peaked at 21.9 GB, more than twice that of release
-  1.0, so it cannot share the build machine with another detailed route.
-  Its hold slack at BC is +2.3 ps of the 15 ps margin. ``syn/config.mk``
-  now spaces its rail cuts as for the other large dies (next items), and
-  it has not been routed that way or on the text after the review of the
-  RTL (below).
+  peaks at 15.0 GB on its final text (80,325 instances), with the rail cuts
+  spaced as for the other large dies, against 21.9 GB before them, so it
+  still cannot share the build machine with another detailed route of its
+  size.
 * Routed clean at both corners (``make pnr-report``, ``doc/timing.rst``)
   are every unit and sorter shape, whole or at the reduced sizes that the
   README names: ``eul_tcs``, ``eul_daq``, ``eul_trk``, ``eul_csr``,
@@ -161,22 +162,6 @@ Targets not yet met or not yet measured
   crossing. Their update goes from the read data of the register file
   through a 32-bit incrementer into its write port in one cycle. The routed
   ``eul_tcs`` meets setup with +838 ps at WC with this path in it.
-* ``.ci/run`` took 2,063 s (34 min 23 s) on a clean clone with the track
-  vertex and isolation, on two cores of the development machine
-  (``taskset -c 0,1``) with an empty HOME, beside a layout in detailed
-  routing on the other cores. That is over the aim of half an hour and
-  under the limit of an hour. Earlier runs took 40 min 33 s with the taus
-  (two layouts and a gate-level build beside it), 34 min 1 s before the
-  taus (a gate-level build), and 24 min 51 s, 37 min 17 s and 67 min 30 s
-  before that, so the time depends on the load of the other cores. ``make mutants`` took
-  1,176 s of the last run, most of that in the cold base build of the mutant
-  harness (399 s) and the proofs of ``m09``, ``m33`` and ``m16`` (497 s,
-  272 s and 246 s). Nearly
-  all of the ``muo_equiv`` proof time is the base case at its fourth step.
-  Depth 3 does not close the induction, and abc pdr and Yices were slower
-  than Bitwuzla. ``make test`` builds the harness with coverage from cold,
-  because the compiler cache of CI starts empty. The time has not been
-  measured on an otherwise idle machine.
 * ``smoke`` passes on the whole netlist of release 2.0, built block by
   block (``doc/gate_level.rst``, Whole block), but the build has not been
   run from a clean tree in one go. Its blocks were built beside layouts
@@ -368,13 +353,12 @@ Sign-off runs
   score. Its detailed route (about 14 GB) did not fit beside the other
   layouts in the machine's memory (``doc/timing.rst``), so its routed result
   is that of the RTL before the taus.
-* ``eul_daq``, ``eul_bdt`` and ``eul_csr`` are routed clean on their final
-  text. ``eul_trk`` and the table-access answer of ``eul_gdl`` were
-  changed by the review of the RTL and have not been routed again, so their
-  routed results (``eul_trk`` whole, ``eul_gdl`` reduced) are those of the
-  text before it. The reduced whole ``eul_gdl`` was also routed before the
-  taus and the score (``doc/timing.rst``, Release 2.0). Their netlists pass at gate level
-  with a test that exercises the review's change (``doc/gate_level.rst``).
+* ``eul_daq``, ``eul_bdt``, ``eul_csr`` and ``eul_trk`` are routed clean
+  on their final text. The table-access answer of ``eul_gdl`` was changed
+  by the review of the RTL, and the reduced whole ``eul_gdl`` was last
+  routed before the taus and the score (``doc/timing.rst``, Release 2.0).
+  The netlists of the five units pass at gate level with a test that
+  exercises the review's change (``doc/gate_level.rst``).
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the

@@ -201,12 +201,12 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
    * - ``eul_trk``
      - full, with the track vertex and isolation
-     - 78,795
-     - 9,322.2
+     - 80,325
+     - 9,478.7
      - 936.3
-     - +566.5
-     - +2.3
-     - +72.5
+     - +557.6
+     - +10.2
+     - +82.4
      - 0
      - 0
    * - ``eul_gdl_pair``
@@ -822,10 +822,9 @@ into ``eul_csr`` and ``eul_csr_regs``, bank words of implemented bits only,
 one request register set), ``eul_trk`` (vertex finder in ``eul_trk_vtx``,
 peak compare written once), ``eul_bdt`` (no e/gamma, tau and second muon
 holds), the table-access answer of ``eul_gdl`` and ``eul_bdt`` (now
-``eul_gdl_word``) and a constant of ``eul_daq``. ``eul_daq`` and
-``eul_bdt`` have been taken through the flow again on their new text
-(Release 2.0). The rows of the others under Routed results are those of
-the text before the review. ``eul_gdl_tbl`` is
+``eul_gdl_word``) and a constant of ``eul_daq``. ``eul_daq``,
+``eul_bdt``, ``eul_csr`` and ``eul_trk`` have been taken through the flow
+again on their new text (Release 2.0). ``eul_gdl_tbl`` is
 unchanged. ``eul_srt`` and ``eul_spy`` gained assertions and ``eul_spy`` a
 size parameter for its proof, and ``make synth-unit UNIT=eul_spy`` gives
 the same netlist as before.
@@ -970,12 +969,18 @@ at WC, no DRC violation and no unrouted net. Clock tree synthesis repaired
 hold at 3,932 endpoints with 5,383 buffers. Before the review it was routed
 with the spy registers at 49,018 instances, +353.2 ps, +8.0 ps and +80.7 ps.
 
-``eul_trk`` with ``eul_trk_vtx`` and the reduced whole ``eul_gdl`` have not
-been routed on their final text. Their detailed routes took 21.9 GB and
-14.3 GB in earlier runs, and with the routes above they did not fit in the
-memory and the time of this release. ``syn/config.mk`` now spaces the rail
-cuts of ``eul_trk`` 432 nm apart, as for the other large dies, to bring its
-route within the machine's memory, which has not been tried yet.
+``eul_trk`` with ``eul_trk_vtx`` was routed on its final text
+(``make pnr UNIT=eul_trk``, ``NUM_CORES=4``) with its rail cuts 432 nm
+apart, as for the other large dies. It is routed clean at both corners:
+80,325 instances, 9,478.7 µm² of standard cells and its four register-file
+tiles, +557.6 ps of setup slack at WC, +10.2 ps of hold slack at BC and
++82.4 ps at WC, no DRC violation and no unrouted net. The run took 1 h 40
+min, of which its detailed route took 68 minutes after it had been held for
+5, and it peaked at 15.0 GB against the 21.9 GB of its run with the
+platform's rail cuts. Detailed routing ended its passes with 17,629, 2,469,
+1,765, 34, 5, 5 and 0 violations. Before the review of the RTL, which moved
+the vertex finder into ``eul_trk_vtx``, it was routed at +566.5 ps, +2.3 ps
+and +72.5 ps with 78,795 instances.
 
 Results after global route
 --------------------------
