@@ -688,6 +688,12 @@ two-core ``.ci/run`` of the final tree, on a clean clone with a cold
 compiler cache beside a layout, a synthesis run and gate-level builds,
 ended with 46 killed, 4 equivalent, 0 survived and 2 waived, with 5 rows
 removed, in 1,337 s. Its base build of the top-level harness took 403 s.
+On an otherwise idle machine the same run took 1,891 s, with 568 s for the
+base build and 722 s, 326 s and 322 s for ``m09``, ``m16`` and ``m33``.
+With the proofs of ``m16`` and ``muo_equiv`` shortened for release 2.0,
+``make mutants`` in the two-core ``.ci/run`` of the final tree, beside two
+layouts, gave the same results in 1,356 s, with 466 s for the base build
+and 289 s, 145 s and 228 s for the three proofs.
 
 The times of the ``eul_trk`` rows ``m38`` to ``m41`` below are those of the
 first run with the track rows, apart from ``m39``, whose time is that of an
