@@ -145,10 +145,6 @@ Targets not yet met or not yet measured
   that APB accesses need.
 * The condition table of ``eul_gdl`` at 2,976 bits in 65 tiles is routed
   clean only on a floorplan of its own (``doc/timing.rst``, Release 2.0).
-  The reduced run of the whole ``eul_gdl``
-  was made before the taus, and the unit's held tau list and the tau
-  inputs of its engines are not in it. The condition engine was routed
-  again with the taus.
 * In ``eul_trk`` the window sums of the vertex and the isolation sums each
   take the masked pT of the eight tracks of a row into their total in one
   cycle (four pair sums, a select and a four-input add), a third exception
@@ -349,16 +345,13 @@ Verification gaps
 Sign-off runs
 -------------
 
-* The reduced whole ``eul_gdl`` has not been routed since the taus and the
-  score. Its detailed route (about 14 GB) did not fit beside the other
-  layouts in the machine's memory (``doc/timing.rst``), so its routed result
-  is that of the RTL before the taus.
-* ``eul_daq``, ``eul_bdt``, ``eul_csr`` and ``eul_trk`` are routed clean
-  on their final text. The table-access answer of ``eul_gdl`` was changed
-  by the review of the RTL, and the reduced whole ``eul_gdl`` was last
-  routed before the taus and the score (``doc/timing.rst``, Release 2.0).
-  The netlists of the five units pass at gate level with a test that
-  exercises the review's change (``doc/gate_level.rst``).
+* ``eul_daq``, ``eul_bdt``, ``eul_csr``, ``eul_trk`` and the reduced
+  whole ``eul_gdl`` are routed clean on their final text (``doc/timing.rst``,
+  Release 2.0), and their netlists pass at gate level with a test that
+  exercises the review's change (``doc/gate_level.rst``). The reduced
+  ``eul_cal`` was routed before its code decode moved to ``eul_pkg`` (the
+  same function), and no list was made of the other routed units whose text
+  changed since their runs only through ``eul_pkg``.
 * The order of derandomizer records (``daq_order``) is proved by
   k-induction with four records of eight beats, busy at three and eight
   slots, because induction does not close at the full size within the

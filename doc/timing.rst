@@ -281,12 +281,12 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
    * - ``eul_gdl``
      - reduced (``NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1``)
-     - 62,839
-     - 7,180.4
-     - 2,451.5
-     - +797.4
-     - +7.8
-     - +7.2
+     - 68,983
+     - 7,917.7
+     - 2,553.6
+     - +777.1
+     - +1.7
+     - +25.7
      - 0
      - 0
    * - ``eul_lnk``
@@ -482,9 +482,8 @@ route of ``eul_csr`` was ended by hand in its second pass (11,179
 violations left at 30 percent of it, after 14,332 at the end of the first)
 to give ``eul_bdt`` the memory, and the reduced ``eul_gdl`` was held,
 stopped, from the start of its detailed routing. Neither was started again.
-The routed result of the reduced ``eul_gdl`` in Routed results is that of
-the RTL before the score, and ``eul_csr`` was routed again with the spy
-buffer (Spy and playback buffer). The change to ``eul_csr`` is
+The reduced ``eul_gdl`` was routed on its final text for release 2.0, and
+``eul_csr`` was routed again with the spy buffer (Spy and playback buffer). The change to ``eul_csr`` is
 the address decode and answer of the tree tables and the wait for their
 copy, and the change to ``eul_gdl`` is the score in the held trigger vector,
 whose compare the engine run above contains.
@@ -823,8 +822,8 @@ one request register set), ``eul_trk`` (vertex finder in ``eul_trk_vtx``,
 peak compare written once), ``eul_bdt`` (no e/gamma, tau and second muon
 holds), the table-access answer of ``eul_gdl`` and ``eul_bdt`` (now
 ``eul_gdl_word``) and a constant of ``eul_daq``. ``eul_daq``,
-``eul_bdt``, ``eul_csr`` and ``eul_trk`` have been taken through the flow
-again on their new text (Release 2.0). ``eul_gdl_tbl`` is
+``eul_bdt``, ``eul_csr``, ``eul_trk`` and the reduced whole ``eul_gdl``
+have been taken through the flow again on their new text (Release 2.0). ``eul_gdl_tbl`` is
 unchanged. ``eul_srt`` and ``eul_spy`` gained assertions and ``eul_spy`` a
 size parameter for its proof, and ``make synth-unit UNIT=eul_spy`` gives
 the same netlist as before.
@@ -981,6 +980,22 @@ platform's rail cuts. Detailed routing ended its passes with 17,629, 2,469,
 1,765, 34, 5, 5 and 0 violations. Before the review of the RTL, which moved
 the vertex finder into ``eul_trk_vtx``, it was routed at +566.5 ps, +2.3 ps
 and +72.5 ps with 78,795 instances.
+
+The reduced whole ``eul_gdl``, with the taus, the score and the review's
+table-access answer, was taken through the flow on its final text with the
+settings of its earlier run (``make pnr UNIT=eul_gdl RUN=eul_gdl_reduced
+PARAMS="NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1"``). The
+stages up to global routing took 25 minutes with ``NUM_CORES=2``, and its
+detailed route was started 73 minutes later, when that of ``eul_trk`` had
+ended, because two routes of about 15 GB do not fit in the machine's
+memory. Detailed routing with ``NUM_CORES=4`` then took 64
+minutes at a peak of 15.8 GB and ended its passes with 17,183, 2,243,
+1,658, 66, 20, 20, 10, 10 and 0 violations. It is routed clean at both
+corners: 68,983 instances, 7,917.7 µm² of standard cells and 2,553.6 µm²
+of register files, +777.1 ps of setup slack at WC, +1.7 ps of hold slack
+at BC and +25.7 ps at WC, no DRC violation and no unrouted net. Its run
+before the taus, on the row of Routed results until now, had 62,839
+instances and +797.4 ps, +7.8 ps and +7.2 ps.
 
 Results after global route
 --------------------------
@@ -1944,7 +1959,8 @@ is still open. The reduced run of ``eul_gdl`` under Reduced runs keeps them
 for two engines, eight algorithm units and one pair lane, and it is routed
 clean (Routed results:
 ``make pnr UNIT=eul_gdl RUN=eul_gdl_reduced PARAMS="NumBuiltEngines 2 NumBuiltAlgos 8 NumBuiltPairLanes 1"``).
-``syn/config.mk`` gives it a 20 percent utilization, 6 um halos around its
+The rest of this paragraph describes its run before the taus, and its run
+on the final text is under Release 2.0. ``syn/config.mk`` gives it a 20 percent utilization, 6 um halos around its
 24 register files, rows ended at the halo and the sparse rail cuts; its die
 is 202 um wide. Its first detailed routing was stopped by the kernel for
 memory at 13.0 GB, at 90 percent of the first pass, beside the route of
