@@ -168,8 +168,9 @@ it fails, in the known-issues list.
        32-bit incrementer into the write port in one cycle, beyond the stage
        rule of the schedule.
      - low
-     - Listed as the second exception to the stage rule. Its slack is taken
-       from ``make synth``, and it has not been through the placed flow.
+     - Listed as the second exception to the stage rule. The routed
+       ``eul_tcs`` meets setup with +838 ps at WC with this path in it
+       (``doc/timing.rst``).
      - ``make synth``
    * - P4
      - A ``RATE`` read set up in cycle 20 after reset, with the first strobe
