@@ -110,6 +110,8 @@ Targets not yet met or not yet measured
   ``syn/config.mk`` now allows them and repairs with a 15 ps margin (45 ps
   for ``eul_lnk``, ``eul_cal`` and the tables of ``eul_gdl``), and
   hold buffers make up about 13% of the instances of ``eul_tcs`` and ``eul_daq``.
+  Routing takes most of the margin back in places: the reduced ``eul_gdl``
+  ends with +1.7 ps of hold slack at BC.
 * ``make pnr-report`` counts a net as unrouted only when it has no wire at
   all, so a partly routed, broken net is left to the router's own DRC count.
 * The stages once argued from adder delays are measured at the slow corner
