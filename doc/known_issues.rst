@@ -35,9 +35,9 @@ Targets not yet met or not yet measured
   detailed routes of ``eul_trk`` and then of the reduced ``eul_gdl`` on
   four other cores: ``make test`` 22.2 min, ``make formal`` 4.6 and ``make
   mutants`` 22.6, with the three proofs at 289 s, 145 s and 228 s. On an
-  otherwise idle machine the final tree then took 49 min 15 s: ``make test`` 19.3
-  min, ``make formal`` 4.0 and ``make mutants`` 1,476 s. Runs of
-  the code before these changes took 40 to 62 minutes on the same two
+  otherwise idle machine the final tree then took 49 min 15 s: ``make
+  test`` 19.3 min, ``make formal`` 4.0 and ``make mutants`` 1,476 s. Runs
+  of the code before these changes took 40 to 62 minutes on the same two
   cores on earlier days, beside other work, and the idle run above took as
   long as the loaded run before it, so the speed of the machine varies
   from day to day by about half.

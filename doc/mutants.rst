@@ -293,7 +293,10 @@ of the isolation sums for ``m09``.
 
 ``dv/mutants/muo_equiv.sby`` has two tasks. ``prove`` is a k-induction at
 depth 1 with Bitwuzla. Nearly all of its time goes to the induction step,
-because the base case at depth 1 checks only the power-up state. In a run
+because the base case at depth 1 checks only the power-up state, where the
+assertions are off (``init_q``). The step out of power-up is checked by the
+induction step, which starts from any state, including those with
+``init_q`` set under the first-state assumptions. In a run
 of ``python3 dv/mutants/run.py --jobs 1 --rows m09,m33`` on one core, the
 ``prove`` task took 130 s of processor time for ``m09`` and 151 s for
 ``m33``, and the two rows 214 s and 246 s. The same run at depth 4, before
