@@ -5,6 +5,10 @@ TOP ?= eul_top
 UNIT ?= eul_daq
 FILELIST := rtl/eul.f
 WAIVERS := rtl/eul_lint.vlt
+# layout tops of reduced units, read with their own file list
+LAYOUT_TOPS := $(basename $(notdir $(wildcard syn/eul_*.sv)))
+LAYOUT_FILELIST := syn/layout.f
+LAYOUT_WAIVERS := syn/layout_lint.vlt
 BUILD := build
 SYN_DIR := $(BUILD)/syn
 PNR_DIR := $(BUILD)/pnr
@@ -19,7 +23,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 
 RTL_FILES := $(filter-out +%,$(shell sed -e 's,//.*,,' $(FILELIST)))
-FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh)
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh syn/*.sv)
 
 # ASAP7 views, taken from the OpenROAD flow installation
 PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
@@ -40,9 +44,13 @@ lint: lint-verilator lint-slang lint-format
 
 lint-verilator:
 	$(VERILATOR) --lint-only -Wall $(WAIVERS) -f $(FILELIST) --top-module $(TOP)
+	for top in $(LAYOUT_TOPS); do \
+	  $(VERILATOR) --lint-only -Wall $(WAIVERS) $(LAYOUT_WAIVERS) -f $(LAYOUT_FILELIST) --top-module $$top || exit 1; \
+	done
 
 lint-slang:
 	$(SLANG) --quiet -Werror -f $(FILELIST) --top $(TOP)
+	for top in $(LAYOUT_TOPS); do $(SLANG) --quiet -Werror -f $(LAYOUT_FILELIST) --top $$top || exit 1; done
 
 lint-format:
 	@status=0; for f in $(FORMAT_FILES); do \
