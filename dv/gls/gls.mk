@@ -11,6 +11,9 @@ GLS_JOBS ?= 2
 GLS_RESET_CYCLES ?= 60
 # address space of each step, in KB, so that a run past the budget stops
 GLS_MEM_KB ?= 6000000
+# The Icarus steps of the whole netlist have a limit of their own, because
+# its compile takes about 15 GB. The default leaves room on a 24 GB machine.
+GLS_RESET_MEM_KB ?= 20000000
 GLS_MACROS := $(addprefix dv/gls/,$(addsuffix .v,$(MACROS))) dv/gls/gls_ram.v dv/gls/gls_regfile.v
 STDCELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
 STDCELL_MODELS = $(wildcard $(STDCELL_DIR)/*RVT*.v) $(STDCELL_DIR)/empty.v
@@ -26,6 +29,7 @@ GLS_VERILATOR_OPTS = --cc --no-timing --x-assign unique --x-initial unique -Wno-
 GLS_VERILATOR_BASE = $(GLS_VERILATOR_OPTS) --build -j $(GLS_JOBS) $(addprefix -MAKEFLAGS ,$(GLS_CXX_OPT))
 GLS_VERILATOR_FLAGS = $(GLS_VERILATOR_BASE) --hierarchical --prefix Vdut
 GLS_MEASURE = prlimit --as=$(GLS_MEM_KB)000 /usr/bin/time -v -o
+GLS_RESET_MEASURE = prlimit --as=$(GLS_RESET_MEM_KB)000 /usr/bin/time -v -o
 GLS_LIB_DIR := $(BUILD)/gls_lib
 
 .PHONY: gls gls-reset gls-units gls-reset-units
@@ -49,12 +53,7 @@ GLS_DIR := $(BUILD)/gls
 GLS_NETLIST := $(GLS_DIR)/netlist.v
 GLS_CELLS := $(GLS_DIR)/cells.v
 GLS_BUILD := blocks
-
-gls: $(GLS_DIR)/Vtb
-	$(GLS_MEASURE) $(GLS_DIR)/run.time $(GLS_DIR)/Vtb +test=$(GLS_TEST) +seed=$(GLS_SEED) \
-	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || true
-	@tail -n 3 $(GLS_DIR)/$(GLS_TEST).log
-	@grep -q '^PASS' $(GLS_DIR)/$(GLS_TEST).log
+GLS_DUT_KIND := gate
 
 # cell models for Verilator come from the Liberty functions of the same cells
 $(GLS_DIR)/cells.v: $(SYN_DIR)/libs.done
@@ -78,18 +77,13 @@ $(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_DIR)/blocks.done
 	  -Mdir $(GLS_DIR)/obj $(GLS_FIND) $(GLS_MODULES)/$(TOP).v \
 	  > $(GLS_DIR)/verilate.log 2>&1 || { tail -n 20 $(GLS_DIR)/verilate.log; exit 1; }
 
-$(GLS_DIR)/Vtb: $(GLS_DIR)/obj/Vdut__ALL.a dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(GLS_HARNESS_OBJS)
-	$(GLS_MEASURE) $(GLS_DIR)/link.time g++ $(HARNESS_CFLAGS) -I$(GLS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
-	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ dv/tb/dut_rtl.cpp $(GLS_HARNESS_OBJS) \
-	  $(GLS_DIR)/obj/Vdut__ALL.a $(GLS_BLOCK_LIBS) -lpthread
-
 # reset from x in Icarus with the PDK cell models
 gls-reset: $(GLS_NETLIST)
 	@test -n "$(FLOW_HOME)" || { echo "FLOW_HOME must point at OpenROAD-flow-scripts" >&2; exit 1; }
-	$(GLS_MEASURE) $(GLS_DIR)/reset_build.time iverilog -g2012 -s tb_reset -o $(GLS_DIR)/reset.vvp \
+	$(GLS_RESET_MEASURE) $(GLS_DIR)/reset_build.time iverilog -g2012 -s tb_reset -o $(GLS_DIR)/reset.vvp \
 	  dv/gls/tb_reset.sv $(GLS_NETLIST) $(STDCELL_MODELS) $(GLS_MACROS) \
 	  2> $(GLS_DIR)/reset_build.log || { cat $(GLS_DIR)/reset_build.log; exit 1; }
-	$(GLS_MEASURE) $(GLS_DIR)/reset_run.time vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1 || true
+	$(GLS_RESET_MEASURE) $(GLS_DIR)/reset_run.time vvp -n $(GLS_DIR)/reset.vvp > $(GLS_DIR)/reset.log 2>&1 || true
 	@cat $(GLS_DIR)/reset.log
 	@grep -q '^PASS gls-reset' $(GLS_DIR)/reset.log
 
@@ -111,12 +105,7 @@ GLS_AST := $(BUILD)/gls_lib/ast.json
 GLS_CELLS := $(GLS_LIB_DIR)/cells.v
 GLS_GATE_MODULE := gl_$(GLS_INST)
 GLS_RTL := $(filter-out rtl/eul_top.sv,$(HARNESS_RTL))
-
-gls: $(GLS_DIR)/Vtb
-	$(GLS_MEASURE) $(GLS_DIR)/run.time $(GLS_DIR)/Vtb +test=$(GLS_TEST) +seed=$(GLS_SEED) \
-	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || true
-	@tail -n 3 $(GLS_DIR)/$(GLS_TEST).log
-	@grep -q '^PASS' $(GLS_DIR)/$(GLS_TEST).log
+GLS_DUT_KIND := gate:$(GLS_UNIT)
 
 $(GLS_LIB_DIR)/libs.done:
 	$(MAKE) --no-print-directory GLS_UNIT= SYN_DIR=$(GLS_LIB_DIR) $@
@@ -164,11 +153,6 @@ $(GLS_DIR)/obj/Vdut__ALL.a: $(GLS_DIR)/netlist.v $(GLS_DIR)/eul_top.sv $(GLS_LIB
 	  > $(GLS_DIR)/verilate.log 2>&1 || { tail -n 20 $(GLS_DIR)/verilate.log; exit 1; }
 endif
 
-$(GLS_DIR)/Vtb: $(GLS_DIR)/obj/Vdut__ALL.a dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(GLS_HARNESS_OBJS)
-	$(GLS_MEASURE) $(GLS_DIR)/link.time g++ $(HARNESS_CFLAGS) -I$(GLS_DIR)/obj -I$(VERILATOR_ROOT_DIR)/include \
-	  -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ dv/tb/dut_rtl.cpp $(GLS_HARNESS_OBJS) \
-	  $(GLS_DIR)/obj/Vdut__ALL.a $(GLS_BLOCK_LIBS) -lpthread
-
 # the unit's netlist alone in Icarus, from x, with the PDK cell models
 $(GLS_DIR)/tb_reset.sv: $(GLS_AST) dv/gls/gls_unit.py
 	@mkdir -p $(GLS_DIR)
@@ -185,6 +169,18 @@ gls-reset: $(GLS_DIR)/netlist.v $(GLS_DIR)/tb_reset.sv
 	@grep -q '^PASS gls-reset' $(GLS_DIR)/reset.log
 
 endif
+
+# the smoke test, or GLS_TEST, with the netlist in the harness
+gls: $(GLS_DIR)/Vtb
+	$(GLS_MEASURE) $(GLS_DIR)/run.time $(GLS_DIR)/Vtb +test=$(GLS_TEST) +seed=$(GLS_SEED) \
+	  > $(GLS_DIR)/$(GLS_TEST).log 2>&1 || true
+	@tail -n 3 $(GLS_DIR)/$(GLS_TEST).log
+	@grep -q '^PASS' $(GLS_DIR)/$(GLS_TEST).log
+
+$(GLS_DIR)/Vtb: $(GLS_DIR)/obj/Vdut__ALL.a dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(GLS_HARNESS_OBJS)
+	$(GLS_MEASURE) $(GLS_DIR)/link.time g++ $(HARNESS_CFLAGS) -DEUL_DUT_KIND='"$(GLS_DUT_KIND)"' -I$(GLS_DIR)/obj \
+	  -I$(VERILATOR_ROOT_DIR)/include -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ dv/tb/dut_rtl.cpp $(GLS_HARNESS_OBJS) \
+	  $(GLS_DIR)/obj/Vdut__ALL.a $(GLS_BLOCK_LIBS) -lpthread
 
 # block by block: each block, children first, is verilated as a library of its
 # own and read by its parent through the wrapper Verilator writes for it. A

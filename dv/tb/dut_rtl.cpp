@@ -8,6 +8,11 @@
 #include "dut.h"
 #include "verilated.h"
 
+// the gate-level builds name their netlist here
+#ifndef EUL_DUT_KIND
+#define EUL_DUT_KIND "rtl"
+#endif
+
 namespace tb {
 
 namespace {
@@ -78,7 +83,7 @@ class RtlDut : public Dut {
   }
 
   const DutOut& out() const override { return out_; }
-  const char* kind() const override { return "rtl"; }
+  const char* kind() const override { return EUL_DUT_KIND; }
   int assertion_failures() const override { return context_->errorCount(); }
 
   void finish() override {
