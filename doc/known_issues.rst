@@ -100,9 +100,9 @@ Targets not yet met or not yet measured
   top, which keeps the typed ports of the built lanes alone. The reduced run
   of ``eul_lnk`` itself keeps the 12,521 ports of the full unit, 5,460 of
   them constant outputs of the lanes not built, and its global routing did
-  not converge in four pin settings (``doc/timing.rst``). No simulation
-  instantiates the layout top, so its assertion that the lanes not built
-  stay idle is not run.
+  not converge in four pin settings (``doc/timing.rst``). ``make lint``
+  reads the layout top, but no simulation instantiates it, so its assertion
+  that the lanes not built stay idle (``UnbuiltIdle``) is not run.
 * Hold repair needs many buffers. The 50 ps clock uncertainty of
   ``syn/constraints.sdc`` applies to hold as well, and the RAM macros have a
   50 ps hold time, so about 2,000 endpoints of a unit need 20 to 70 ps of

@@ -774,7 +774,10 @@ files of the flow. ``eul_lnk_layout`` takes the sparse rail cuts and the
 its die of 107.1 by 107.1 um has 4,396 pin slots for its 2,681 ports. The
 pin layers of ``eul_lnk`` are not used, because the platform's M4 and M5
 two tracks apart held the 7,201 pins of ``eul_lnk`` before the spy.
-``make synth-unit`` reads a layout top through ``syn/layout.f``:
+``make lint`` and ``make synth-unit`` read a layout top through
+``syn/layout.f``, and lint adds the waivers of ``syn/layout_lint.vlt`` for
+the unused constants of the other units' packages and the unread inputs of
+the lanes not built. The cells and flip-flops of the two netlists:
 
 .. list-table::
    :header-rows: 1

@@ -75,7 +75,7 @@ The test command is `make lint elab test coverage formal mutants`, which
 
 | Target | Action |
 | --- | --- |
-| `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL |
+| `make lint` | Verilator `-Wall`, slang and a Verible format check of the RTL and of the layout top of `eul_lnk` |
 | `make elab` | Yosys reads the design through slang and fails on latches, loops, undriven or multiply driven nets |
 | `make test` | the top-level regression (`dv/tests/cases/regression.txt`) once, on the build with coverage and assertions, and the unit testbenches, ending with `N passed, N failed` |
 | `make coverage` | line, branch and cover-point coverage from the data of that run (the list runs again if the data does not match the build); fails below 90% of lines or branches after exclusions, in total or for any unit, or on a cover point not hit |
