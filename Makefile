@@ -6,7 +6,7 @@ UNIT ?= eul_daq
 FILELIST := rtl/eul.f
 WAIVERS := rtl/eul_lint.vlt
 # layout tops of reduced units, read with their own file list
-LAYOUT_TOPS := $(basename $(notdir $(wildcard syn/eul_*.sv)))
+LAYOUT_TOPS := eul_lnk_layout
 LAYOUT_FILELIST := syn/layout.f
 LAYOUT_WAIVERS := syn/layout_lint.vlt
 BUILD := build
@@ -23,7 +23,7 @@ VERIBLE_FORMAT ?= verible-verilog-format
 PYTHON ?= python3
 
 RTL_FILES := $(filter-out +%,$(shell sed -e 's,//.*,,' $(FILELIST)))
-FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh syn/*.sv)
+FORMAT_FILES := $(wildcard rtl/*.sv rtl/*.svh) $(LAYOUT_TOPS:%=syn/%.sv)
 
 # ASAP7 views, taken from the OpenROAD flow installation
 PLATFORM_DIR = $(FLOW_HOME)/platforms/asap7
@@ -100,8 +100,7 @@ pnr-report:
 # the unit flat, as the OpenROAD flow does
 FLAT ?=
 UNIT_SYN_DIR = $(BUILD)/syn_unit/$(RUN)
-# a layout top under syn/ is read with its own file list
-UNIT_FILELIST = $(if $(wildcard syn/$(UNIT).sv),syn/layout.f,$(FILELIST))
+UNIT_FILELIST = $(if $(wildcard syn/$(UNIT).sv),$(LAYOUT_FILELIST),$(FILELIST))
 synth-unit: $(SYN_DIR)/libs.done
 	@mkdir -p $(UNIT_SYN_DIR)
 	params="$$($(PYTHON) syn/unit_cells.py params $(PARAMS))" || exit 1; \
