@@ -12,7 +12,8 @@ GLS_RESET_CYCLES ?= 60
 # address space of each step, in KB, so that a run past the budget stops
 GLS_MEM_KB ?= 6000000
 # The Icarus steps of the whole netlist have a limit of their own, because
-# its compile takes about 15 GB. The default leaves room on a 24 GB machine.
+# the compile of the whole netlist peaks near 15 GB. The default fits a 24 GB
+# machine.
 GLS_RESET_MEM_KB ?= 20000000
 GLS_MACROS := $(addprefix dv/gls/,$(addsuffix .v,$(MACROS))) dv/gls/gls_ram.v dv/gls/gls_regfile.v
 STDCELL_DIR = $(PLATFORM_DIR)/verilog/stdcell
@@ -31,6 +32,8 @@ GLS_VERILATOR_FLAGS = $(GLS_VERILATOR_BASE) --hierarchical --prefix Vdut
 GLS_MEASURE = prlimit --as=$(GLS_MEM_KB)000 /usr/bin/time -v -o
 GLS_RESET_MEASURE = prlimit --as=$(GLS_RESET_MEM_KB)000 /usr/bin/time -v -o
 GLS_LIB_DIR := $(BUILD)/gls_lib
+# the netlist's name in the result line of the harness
+GLS_DUT_KIND = gate$(if $(GLS_UNIT),:$(GLS_UNIT))
 
 .PHONY: gls gls-reset gls-units gls-reset-units
 
@@ -53,7 +56,6 @@ GLS_DIR := $(BUILD)/gls
 GLS_NETLIST := $(GLS_DIR)/netlist.v
 GLS_CELLS := $(GLS_DIR)/cells.v
 GLS_BUILD := blocks
-GLS_DUT_KIND := gate
 
 # cell models for Verilator come from the Liberty functions of the same cells
 $(GLS_DIR)/cells.v: $(SYN_DIR)/libs.done
@@ -105,7 +107,6 @@ GLS_AST := $(BUILD)/gls_lib/ast.json
 GLS_CELLS := $(GLS_LIB_DIR)/cells.v
 GLS_GATE_MODULE := gl_$(GLS_INST)
 GLS_RTL := $(filter-out rtl/eul_top.sv,$(HARNESS_RTL))
-GLS_DUT_KIND := gate:$(GLS_UNIT)
 
 $(GLS_LIB_DIR)/libs.done:
 	$(MAKE) --no-print-directory GLS_UNIT= SYN_DIR=$(GLS_LIB_DIR) $@
@@ -179,7 +180,7 @@ gls: $(GLS_DIR)/Vtb
 
 $(GLS_DIR)/Vtb: $(GLS_DIR)/obj/Vdut__ALL.a dv/tb/dut_rtl.cpp $(HARNESS_HDR) $(GLS_HARNESS_OBJS)
 	$(GLS_MEASURE) $(GLS_DIR)/link.time g++ $(HARNESS_CFLAGS) -DEUL_DUT_KIND='"$(GLS_DUT_KIND)"' -I$(GLS_DIR)/obj \
-	  -I$(VERILATOR_ROOT_DIR)/include -I$(VERILATOR_ROOT_DIR)/include/vltstd -o $@ dv/tb/dut_rtl.cpp $(GLS_HARNESS_OBJS) \
+	  $(HARNESS_VLT_INC) -o $@ dv/tb/dut_rtl.cpp $(GLS_HARNESS_OBJS) \
 	  $(GLS_DIR)/obj/Vdut__ALL.a $(GLS_BLOCK_LIBS) -lpthread
 
 # block by block: each block, children first, is verilated as a library of its

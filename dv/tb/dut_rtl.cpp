@@ -8,7 +8,7 @@
 #include "dut.h"
 #include "verilated.h"
 
-// the gate-level builds name their netlist here
+// gate-level links name their netlist with -DEUL_DUT_KIND
 #ifndef EUL_DUT_KIND
 #define EUL_DUT_KIND "rtl"
 #endif
