@@ -775,9 +775,10 @@ its die of 107.1 by 107.1 um has 4,396 pin slots for its 2,681 ports. The
 pin layers of ``eul_lnk`` are not used, because the platform's M4 and M5
 two tracks apart held the 7,201 pins of ``eul_lnk`` before the spy.
 ``make lint`` and ``make synth-unit`` read a layout top through
-``syn/layout.f``, and lint adds the waivers of ``syn/layout_lint.vlt`` for
-the unused constants of the other units' packages and the unread inputs of
-the lanes not built. The cells and flip-flops of the two netlists:
+``syn/layout.f``. The Verilator run of lint adds the waivers of
+``syn/layout_lint.vlt`` for the unused constants of the packages of the
+other units and the unread inputs of the lanes not built. The two netlists
+have these cells and flip-flops:
 
 .. list-table::
    :header-rows: 1

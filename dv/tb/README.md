@@ -47,8 +47,10 @@ parallel runs of `make test` (2 unless given).
 | `make tb-selfrun` | runs the regression list with a second model instance in place of the design |
 | `make tb-corrupt` | runs `smoke` once per kind of deliberately corrupted observation, each of which must fail |
 
-Each run ends with one line, `PASS` or `FAIL`, with the test, the seed and
-the counts of cycles, decisions, records and crossings checked. A mismatch
+Each run ends with one line, `PASS` or `FAIL`, with the test, the seed, the
+design under test (`dut=rtl`, `dut=model` for the second model instance,
+`dut=gate` for the whole netlist and `dut=gate:<unit>` for one unit's
+netlist) and the counts of cycles, decisions, records and crossings checked. A mismatch
 is printed as `MISMATCH test=... seed=... cycle=... crossing=... field=...
 expected=... got=...`, where the crossing is counted from the last reset.
 `make test` prints one line per test and seed, the known failures from
