@@ -6,9 +6,8 @@ checks take the netlist that ``make synth`` writes for the whole block; with
 ``GLS_UNIT=<unit>`` one unit is synthesized on its own by the scripts of
 ``make synth``, with the parameters that ``eul_top`` gives its instance, so
 the three shapes of ``eul_srt`` are three netlists. Every unit and sorter
-shape has passed both checks this way. On the whole netlist ``smoke``
-passes on the netlist of release 2.0, and the reset check on that of release
-1.0 (see `Whole block`_).
+shape has passed both checks this way, and the whole netlist of release
+2.0 passes both in one build from a clean tree (see `Whole block`_).
 
 ``make gls GLS_UNIT=<unit>`` puts the unit's netlist in place of its
 instance in a copy of ``eul_top``, keeps the rest in RTL, and runs the
@@ -34,13 +33,18 @@ that ``l1a_valid_o``, ``l1a_accept_o``, ``m_axis_tvalid_o``,
 ``m_axis_tlast_o``, ``pready_o`` and ``pslverr_o`` are known, in reset also
 that ``pready_o``, ``m_axis_tvalid_o`` and ``l1a_valid_o`` are 0, and after
 release it reads the ID register through APB and compares it. It does not
-check before the first clock edge.
+check before the first clock edge. The result line of ``make gls`` names
+the netlist as ``dut=gate`` for the whole block and ``dut=gate:<unit>`` for
+one unit's netlist in the RTL around it.
 
 ``make gls-units`` and ``make gls-reset-units`` run every unit in turn and
 print one line each. Neither check is part of CI. Each step runs under the
 address-space limit ``GLS_MEM_KB`` (6,000,000 KB unless given) and
 ``/usr/bin/time -v``, whose records are the ``*.time`` files beside the
-results.
+results. The Icarus compile and run of the whole netlist take the limit
+``GLS_RESET_MEM_KB`` (20,000,000 KB unless given) instead, because that
+compile peaks at 15.2 GB. The default leaves about 4 GB above the peak and
+fits a machine of 24 GB with nothing else running.
 
 Netlist preparation
 -------------------
@@ -488,57 +492,78 @@ own text is not on the search path, and a second run starts from the blocks
 that were not built. A unit's netlist can be built the same way with
 ``GLS_BUILD=blocks``, into ``build/gls_<unit>_blocks``.
 
-The netlist is that of release 2.0. ``make synth`` took 27 min 48 s at a
-peak of 6.26 GB on two cores beside two detailed routes. The netlist has
-138,270 flip-flops outside the RAM macros, 206,862 µm² of area (171,296 µm²
-of standard cells) and a least setup slack of 889.8 ps. The preparation
-keeps 63 of its 329 modules, 49 of them as blocks, and counts 1,316,704
-cells, and the prepared netlist is 105 MB.
+Both checks were run on the netlist of release 2.0 from a clean clone of
+the present sources, at the defaults of every target, with ``make synth``,
+``make gls`` and ``make gls-reset`` one after another in one go and nothing
+else running on the build machine. The netlist has 138,270 flip-flops
+outside the RAM macros, 206,862 µm² of area (171,296 µm² of standard cells)
+and a least setup slack of 889.8 ps. The preparation keeps 63 of its 329
+modules, 49 of them as blocks, and counts 1,316,704 cells, and the prepared
+netlist is 105 MB.
 
-``smoke`` (seed 1) passes on the whole netlist with no RTL left. It checked
-336 decisions and 82 records in 3,465 cycles against the reference model
-with no mismatch and no assertion. As a deliberate test bug, the inverter
-that drives bit 0 of ``decision_o`` in ``eul_tcs`` was replaced by a buffer
-in a copy of the prepared netlist, and that block and ``eul_top`` were built
-again with the same commands. ``smoke`` then failed with 20 mismatches by
-cycle 1,064.
+``smoke`` (seed 1) passes on the whole netlist with no RTL left, with
+``dut=gate`` in its result line. It checked 336 decisions and 82 records in
+3,465 cycles against the reference model with no mismatch and no assertion.
+As a deliberate test bug, the inverter that drives bit 0 of ``decision_o``
+in ``eul_tcs`` was replaced by a buffer in a copy of the prepared netlist
+of an earlier build from the same RTL, and that block and ``eul_top`` were
+built again with the same commands. ``smoke`` then failed with 20 mismatches by cycle 1,064.
 
-.. list-table:: Steps of ``make gls`` on the whole netlist
+The reset check passes. The six control outputs are known in every cycle of
+reset and of the 48 cycles after it, and the ID register reads back through
+APB without an error. At least one bit of the data outputs
+(``l1a_xnum_o``, ``l1a_algo_o``, ``m_axis_tdata_o``, ``prdata_o``) was
+unknown in each of those 48 cycles, which the check allows.
+
+.. list-table:: Steps of the run from a clean tree
    :header-rows: 1
 
    * - Step
      - Wall time
      - Peak memory
-   * - Preparation and cell models
-     - 18 s
-     - 0.50 GB
-   * - Verilator runs of the 49 blocks
-     - 19 min 35 s in all
-     - 3.78 GB (``eul_cal``, 251 s), then 2.03 GB (``eul_egc``)
-   * - C++ compile of the 49 blocks
-     - 15 min 46 s in all
+   * - ``make synth``
+     - 19 min 49 s
+     - 6.27 GB
+   * - ``make gls``, preparation and cell models
+     - 26 s
+     - not recorded
+   * - ``make gls``, Verilator runs of the 49 blocks
+     - 19 min 18 s in all
+     - 3.80 GB (``eul_cal``, 213 s), then 2.02 GB (``eul_egc``)
+   * - ``make gls``, C++ compile of the 49 blocks
+     - 15 min 58 s in all
      - 1.05 GB
-   * - ``eul_top``, Verilator run and compile
-     - 11 s
+   * - ``make gls``, ``eul_top`` Verilator run and compile
+     - 10 s
      - 0.30 GB
-   * - Link
-     - 3 s
-     - 0.24 GB
-   * - ``smoke``
-     - 69 s
+   * - ``make gls``, harness objects and link
+     - 84 s
+     - 0.24 GB (link)
+   * - ``make gls``, ``smoke``
+     - 49 s
      - 0.12 GB
+   * - ``make gls`` in all
+     - 38 min 7 s
+     - 3.80 GB
+   * - ``make gls-reset``, Icarus compile
+     - 3 min 40 s
+     - 15.2 GB
+   * - ``make gls-reset``, run
+     - 2 min 27 s
+     - 6.16 GB
+   * - ``make gls-reset`` in all
+     - 6 min 12 s
+     - 15.2 GB
 
-The blocks were built with ``GLS_JOBS=2`` and ``GLS_MEM_KB=2900000`` beside
-layouts whose detailed routes held most of the machine's memory. The block
-of ``eul_cal`` (one module of about 154,000 cells) did not fit, and its
-Verilator run stopped with an allocation failure at 2.9 GB, also with
-``-fno-gate -fno-dfg`` and with ``-O0``. It was verilated by the command of
-the block loop under the default limit of 6 GB, compiled with one job
-(3 min 44 s, 0.56 GB), and skipped by the loop after that. ``make synth``
-followed by ``make gls`` at the defaults reproduces the build, but it has
-not been run from a clean tree in one go. Every figure is taken from the
-``/usr/bin/time -v`` record of its step (``build/gls/blocks/*.time`` for the
-blocks).
+The three targets took 64 min 8 s together. Each figure of a whole target
+comes from a ``/usr/bin/time -v`` record of its ``make`` command, and the
+figures of its steps from the records that the targets write
+(``build/gls/blocks/*.time`` for the blocks). The preparation and the
+harness objects have no record, and their times are taken from the times of
+the files they write. The Verilator run of the block of ``eul_cal``, one
+module of about 154,000 cells, is the largest step of ``make gls``. In an
+earlier build under a limit of 2.9 GB it stopped with an allocation
+failure, also with ``-fno-gate -fno-dfg`` and with ``-O0``.
 
 The same arrangement was tried on two units first. Each passed ``smoke``
 with the same 336 decisions and 82 records as its hierarchical build. The
@@ -568,14 +593,11 @@ run stayed alive at 9.1 GB while the blocks were built, and the run of the
 top model reached 13.9 GB and had not ended after 63 minutes. With
 ``GLS_JOBS=4`` the kernel stopped runs for memory.
 
-``make gls-reset GLS_MEM_KB=19000000`` passes on the whole netlist of
-release 1.0 and has not been run again. The six control outputs are known
-in every cycle of reset and of the 48 cycles after it, and the ID register
-reads back through APB without an error. At least one bit of the data
-outputs (``l1a_xnum_o``, ``l1a_algo_o``, ``m_axis_tdata_o``, ``prdata_o``)
-was unknown in each of those 48 cycles, which the check allows. The Icarus
-compile took 4 min 46 s at a peak of 13.5 GB, after a first attempt stopped
-with an allocation failure at an 11 GB limit, and the run took 4 min 26 s
-at 5.5 GB.
+The reset check of the whole netlist of release 1.0 had passed with a
+compile peak of 13.5 GB, after a first attempt stopped with an allocation
+failure at an 11 GB limit. The compile of release 2.0, run by hand with the
+files of ``make gls-reset`` under the unit default of 6,000,000 KB, stopped
+with ``std::bad_alloc`` after 27 s, which is why the whole netlist has a
+limit of its own.
 
 The limits of both checks are listed in ``doc/known_issues.rst``.

@@ -162,14 +162,11 @@ Targets not yet met or not yet measured
   crossing. Their update goes from the read data of the register file
   through a 32-bit incrementer into its write port in one cycle. The routed
   ``eul_tcs`` meets setup with +838 ps at WC with this path in it.
-* ``smoke`` passes on the whole netlist of release 2.0, built block by
-  block (``doc/gate_level.rst``, Whole block), but the build has not been
-  run from a clean tree in one go. Its blocks were built beside layouts
-  under a 2.9 GB limit, and the block of ``eul_cal`` needed 3.78 GB, so it
-  was verilated under the default limit by the command of the block loop
-  and compiled by hand with the loop's compile command. The reset check
-  from X on the whole netlist was run on the netlist of release 1.0 only,
-  because its Icarus compile took 13.5 GB.
+* The gate-level checks of the whole netlist are slow and large.
+  ``make synth``, ``make gls`` and ``make gls-reset`` took 64 minutes in
+  one go from a clean tree, and the Icarus compile of the reset check peaks
+  at 15.2 GB, so that check cannot run beside a detailed route on the 24 GB
+  build machine (``doc/gate_level.rst``, Whole block).
 * Every unit run of ``smoke`` uses the netlist built in hierarchical
   blocks. ``eul_gdl`` passes only with ``GLS_MEM_KB`` raised (8,000,000,
   and 9,000,000 on the present RTL), because the Verilator run of its own

@@ -104,7 +104,8 @@ record and the revised track word. Every feature is built and tested at the
 top level against the reference model, and `doc/known_issues.rst` lists no
 data corruption and no hang. Every unit and sorter shape is routed clean at
 both corners, whole or at a reduced size, the units that the review of the
-RTL changed on their final text, and `smoke` passes on the whole netlist.
+RTL changed on their final text. The whole netlist passes `smoke` and the
+reset check from X, built in one go from a clean tree.
 These targets are missed or not yet measured (`doc/known_issues.rst`):
 
 * 400 MHz is shown unit by unit, several units only at a reduced size, and
@@ -115,9 +116,6 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 * The window and isolation sums of `eul_trk`, the pair lanes of `eul_gdl`
   and the rate counters of `eul_tcs` hold more logic in one stage than the
   architecture's stage rule, and meet timing routed.
-* The whole-netlist `smoke` was built over several runs, not from a clean
-  tree in one go, and the reset check from X of the whole netlist was last
-  run on release 1.0.
 * The drop of the supply on the rails is not analysed.
 
 ## Measured results
@@ -137,4 +135,4 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 | setup before placement | Met by every unit at 2.5 ns, least slack 889.8 ps. | 400 MHz | `make synth` |
 | setup and hold, routed | Every unit and sorter shape is routed clean at both corners, whole or reduced, the units changed by the review of the RTL on their final text (`doc/timing.rst`). | 400 MHz, hold met at BC and WC | `make pnr`, `make pnr-report` |
 | gate level, each unit | Each unit's netlist passes `smoke` or a test of its last change, and the reset check from X (`doc/gate_level.rst`). | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
-| gate level, whole netlist | `smoke` passes on the whole netlist with no RTL left, and the reset check from X passed on the netlist of release 1.0 (`doc/gate_level.rst`). | one top-level test passes, reset from X leaves every control output known | `make gls`, `make gls-reset` |
+| gate level, whole netlist | `smoke` passes on the whole netlist with no RTL left, and the reset check from X passes, both from one build of a clean tree (`doc/gate_level.rst`). | one top-level test passes, reset from X leaves every control output known | `make gls`, `make gls-reset` |
