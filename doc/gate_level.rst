@@ -43,7 +43,7 @@ address-space limit ``GLS_MEM_KB`` (6,000,000 KB unless given) and
 ``/usr/bin/time -v``, whose records are the ``*.time`` files beside the
 results. The Icarus compile and run of the whole netlist take the limit
 ``GLS_RESET_MEM_KB`` (20,000,000 KB unless given) instead, because that
-compile peaks at 15.2 GB. The default leaves about 4 GB above the peak and
+compile peaks at 15.2 GB. The default leaves about 5 GB above the peak and
 fits a machine of 24 GB with nothing else running.
 
 Netlist preparation

@@ -41,13 +41,13 @@ Targets not yet met or not yet measured
   cores on earlier days, beside other work, and the idle run above took as
   long as the loaded run before it, so the speed of the machine varies
   from day to day by about half. The tree of release 2.0 with the lint of
-  the layout top of ``eul_lnk``, whose three checks take about 3 s, passed on a
-  later day in 57 min 23 s on the same two cores, with nothing else running
-  but one 27-second compile on another core: ``make lint`` and ``make elab``
-  1.3 min, ``make test`` 22.3, ``make coverage`` 0.2, ``make formal`` 4.7
-  and ``make mutants`` 29.0 (1,739 s, the three proofs at 309 s, 201 s and
-  270 s). Every stage took 16 to 18 percent longer than in the 49-minute
-  run.
+  the layout top of ``eul_lnk``, whose three checks take about 3 s, passed
+  on a later day in 57 min 23 s on the same two cores, with nothing else
+  running but one 27-second compile on another core: ``make lint`` and
+  ``make elab`` 1.3 min, ``make test`` 22.3, ``make coverage`` 0.2,
+  ``make formal`` 4.7 and ``make mutants`` 29.0 (1,739 s, the three proofs
+  at 309 s, 201 s and 270 s). Every stage took 16 to 18 percent longer than
+  in the 49-minute run.
 * 400 MHz is not demonstrated for the whole block as one placed design.
   ``make synth`` times the data pins of the netlist before placement.
   Recovery and removal at the reset pins are not timed there, and every net

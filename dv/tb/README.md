@@ -50,9 +50,9 @@ parallel runs of `make test` (2 unless given).
 Each run ends with one line, `PASS` or `FAIL`, with the test, the seed, the
 design under test (`dut=rtl`, `dut=model` for the second model instance,
 `dut=gate` for the whole netlist and `dut=gate:<unit>` for one unit's
-netlist) and the counts of cycles, decisions, records and crossings checked. A mismatch
-is printed as `MISMATCH test=... seed=... cycle=... crossing=... field=...
-expected=... got=...`, where the crossing is counted from the last reset.
+netlist) and the counts of cycles, decisions, records and crossings
+checked. A mismatch is printed as `MISMATCH test=... seed=... cycle=...
+crossing=... field=... expected=... got=...`, where the crossing is counted from the last reset.
 `make test` prints one line per test and seed, the known failures from
 `dv/tests/known_failing.txt`, and the closing line `N passed, N failed`. A
 build failure, a crash, a time-out, a missing binary or a run of the build
