@@ -68,11 +68,13 @@ module eul_daq
     $error("eul_daq: fewer slots than records and pending crossings");
   end
 
-  // The body writes of a crossing leave three read cycles of ten. Three
-  // words in the output buffer let a read start in each of them, where two
-  // words allowed two, which no longer kept up with a 29-beat record.
-  localparam int unsigned BufWords = 3;
+  // The body writes of a crossing leave three read cycles of ten. When they
+  // open, the word being sent still holds its buffer entry and two reads are
+  // in flight by the third, so a read can start in each of them only with a
+  // fourth word.
+  localparam int unsigned BufWords = 4;
   localparam int unsigned BufIdxW = $clog2(BufWords);
+  localparam int unsigned BufCntW = $clog2(BufWords + 1);
   localparam logic [BufIdxW-1:0] LastBuf = BufIdxW'(BufWords - 1);
 
   typedef struct packed {
@@ -197,7 +199,7 @@ module eul_daq
   logic [BufWords-1:0] buf_last_q;
   logic [BufIdxW-1:0] buf_wr_q;
   logic [BufIdxW-1:0] buf_rd_q;
-  logic [1:0] buf_cnt_q;
+  logic [BufCntW-1:0] buf_cnt_q;
   logic [BeatIdxW-1:0] beat_q;
   logic out_load;
   logic out_end;
@@ -531,7 +533,7 @@ module eul_daq
       if (buf_pop) begin
         buf_rd_q <= (buf_rd_q == LastBuf) ? '0 : buf_rd_q + 1'b1;
       end
-      buf_cnt_q <= buf_cnt_q + 2'(rd_valid_q) - 2'(buf_pop);
+      buf_cnt_q <= buf_cnt_q + BufCntW'(rd_valid_q) - BufCntW'(buf_pop);
       if (out_load) begin
         beat_q   <= out_end ? '0 : beat_q + 1'b1;
         tvalid_q <= 1'b1;
@@ -703,7 +705,7 @@ module eul_daq
       decision_i.valid && dec_seen_q && !decision_i.tag.first |-> decision_i.tag.xnum == dec_xnum_q + 1'b1)
   `EUL_ASSERT(HeaderNotOverrun, decision_i.valid |-> !hdr_valid_q)
   `EUL_ASSERT(RecordQueueRoom, wr_head |-> rec_cnt_q < RecCntW'(Records))
-  `EUL_ASSERT(BufferRoom, rd_valid_q && !buf_pop |-> buf_cnt_q < 2'(BufWords))
+  `EUL_ASSERT(BufferRoom, rd_valid_q && !buf_pop |-> buf_cnt_q < BufCntW'(BufWords))
   `EUL_ASSERT(SlotFreeOnce, rd_done |-> !free_q[rec_q[rec_rd_q]])
   `EUL_ASSERT(RecordLastBeat, m_axis_tvalid_o && m_axis_tlast_o |-> held_q != '0)
 
