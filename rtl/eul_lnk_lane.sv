@@ -130,9 +130,11 @@ module eul_lnk_lane
   logic xnum_word;
   logic same_q, same_d;
   logic prev_q, prev_d;
+  logic twin_q, twin_d;
   logic [15:0] frame_crc;
   logic crc_ok;
   xnum_t hunt_xnum, hunt_xnum_m1;
+  logic hunt_repeated;
   logic hunt_pass;
   logic [3:0] hunt_skew;
   logic [CyclesPerXing-1:0] bad_marked;
@@ -163,7 +165,14 @@ module eul_lnk_lane
   assign hunt_xnum = (start_phase_q >= XnumNextPhase) ? time_i.xing[1].tag.xnum :
       time_i.xing[0].tag.xnum;
   assign hunt_xnum_m1 = (start_phase_q >= XnumNextPhase) ? time_i.xnum_m1[1] : time_i.xnum_m1[0];
-  assign hunt_pass = all_valid_next && crc_ok && (same_q || prev_q);
+  assign hunt_repeated = (start_phase_q >= XnumNextPhase) ? time_i.xing[1].repeated :
+      time_i.xing[0].repeated;
+
+  // where the crossing of the first word repeats the number of the one
+  // before, a frame of that number starting early in the crossing fits two
+  // skews in the window, so it neither locks nor marks its phase and a later
+  // frame settles the skew
+  assign hunt_pass = all_valid_next && crc_ok && (same_q || prev_q) && !(same_q && twin_q);
   assign hunt_skew = same_q ? start_phase_q : start_phase_q + SkewWrap;
 
   // locked: the crossing of the frame
@@ -204,6 +213,7 @@ module eul_lnk_lane
     side_d = side_q;
     same_d = same_q;
     prev_d = prev_q;
+    twin_d = twin_q;
     all_valid_d = all_valid_q;
     bad_d = bad_kept;
     marked_d = 1'b0;
@@ -240,6 +250,7 @@ module eul_lnk_lane
         same_d = (frame_xnum == hunt_xnum);
       end
       prev_d = (frame_xnum == hunt_xnum_m1) && (start_phase_q <= 4'(MaxSkew - CyclesPerXing));
+      twin_d = hunt_repeated && (start_phase_q <= 4'(MaxSkew - CyclesPerXing));
     end
 
     // after a lock drop the frame ending in the next cycle is still checked
@@ -310,6 +321,7 @@ module eul_lnk_lane
     side_q <= side_d;
     same_q <= same_d;
     prev_q <= prev_d;
+    twin_q <= twin_d;
     all_valid_q <= all_valid_d;
   end
 
@@ -467,6 +479,7 @@ module eul_lnk_lane
   logic [LockDelay-1:0] pin_valid_q;
   logic [TimeDepth-1:0][PhaseW-1:0] hist_phase_q;
   xnum_t [TimeDepth-1:0] hist_xnum_q;
+  logic [TimeDepth-1:0] hist_repeated_q;
   logic [TimeDepth-1:0] hist_valid_q;
   logic [1:0][3:0] read_skew_q;
   logic took_q;
@@ -478,6 +491,7 @@ module eul_lnk_lane
       pin_valid_q <= '0;
       hist_phase_q <= '0;
       hist_xnum_q <= '0;
+      hist_repeated_q <= '0;
       hist_valid_q <= '0;
       read_skew_q <= '0;
       took_q <= 1'b0;
@@ -487,6 +501,7 @@ module eul_lnk_lane
       pin_valid_q <= {pin_valid_q[LockDelay-2:0], valid_i};
       hist_phase_q <= {hist_phase_q[TimeDepth-2:0], time_i.phase};
       hist_xnum_q <= {hist_xnum_q[TimeDepth-2:0], time_i.xing[0].tag.xnum};
+      hist_repeated_q <= {hist_repeated_q[TimeDepth-2:0], time_i.xing[0].repeated};
       hist_valid_q <= {hist_valid_q[TimeDepth-2:0], time_i.xing[0].valid};
       read_skew_q <= {read_skew_q[0], skew_q};
       took_q <= part_now;
@@ -495,7 +510,7 @@ module eul_lnk_lane
   end
 
   // the ten words ending two cycles back form a frame that passes the lock rules
-  // with the skew now held
+  // with the skew now held, and no other skew in the window fits it
   function automatic logic frame_passes();
     logic [15:0] crc;
     logic [SideW*FrameWords-1:0] side;
@@ -526,6 +541,7 @@ module eul_lnk_lane
     return (&pin_valid_q[FrameWords:1]) && side[SideStartBit] && hist_valid_q[TimeDepth-1] &&
         (crc == side[SideCrcLsb+:16]) &&
         ((sent_xnum == xnum) || (sent_xnum == xnum - 1'b1 && late_skew <= 5'(MaxSkew))) &&
+        !(sent_xnum == xnum && hist_repeated_q[TimeDepth-1] && late_skew <= 5'(MaxSkew)) &&
         (5'(skew_q) == skew);
   endfunction
 `endif

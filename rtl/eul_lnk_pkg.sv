@@ -6,11 +6,13 @@ package eul_lnk_pkg;
   localparam int unsigned BufAddrW = $clog2(LaneBufDepth);
   localparam int unsigned NumHist = 3;
 
-  // one crossing as seen by the lane receivers
+  // one crossing as seen by the lane receivers, repeated when its number is
+  // that of the crossing before
   typedef struct packed {
     logic valid;
     logic resync;
     logic parity;
+    logic repeated;
     tag_t tag;
   } lnk_xing_t;
 

@@ -26,6 +26,7 @@ module eul_lnk_time
         valid: 1'b1,
         resync: xing_i.resync,
         parity: ~time_q.xing[0].parity,
+        repeated: time_q.xing[0].valid && (xing_i.tag.xnum == time_q.xing[0].tag.xnum),
         tag: xing_i.tag
     };
     time_d = time_q;
