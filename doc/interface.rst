@@ -355,7 +355,10 @@ or before ``t``. The candidate is the ten words from ``t`` to ``t+9``. It
 passes when every word has valid high, the CRC matches, and its crossing
 number ``X`` gives a skew from 0 to 12: ``s = t - t_C`` when ``X`` equals
 ``C``'s number, ``s = t - t_C + 10`` when ``X`` equals ``C``'s number minus
-1 modulo 4096. Any other ``X`` fails.
+1 modulo 4096. Any other ``X`` fails. Where ``C`` has the number of the
+crossing before it (a marker crossing after a crossing numbered 0), a
+candidate with ``X`` equal to that number and ``t - t_C`` from 0 to 2 also
+fails, because its frame can belong to either crossing.
 
 A passing candidate locks the lane with skew ``s`` in cycle ``t + 11``. The
 lane is then locked in every cycle until a lock drop, and it takes part from
@@ -368,7 +371,8 @@ phase bad, and the lane goes on hunting, so a data word that looks like a
 frame start cannot hold the lane at the wrong word. A candidate that fails
 only on its crossing number leaves its phase unmarked, because it is a real
 frame of a crossing outside the lock window (for example the last crossing
-before the orbit marker on a lane with a skew of 10 or more). The lane can
+before the orbit marker on a lane with a skew of 10 or more) or of one of two
+crossings with the same number. The lane can
 start a new candidate with the word right after a failed candidate's last
 word. Marks are cleared when all ten phases are marked, when the lane locks,
 at a lock drop and at the start of every crossing whose tag has its first
@@ -1024,6 +1028,11 @@ Every accepted crossing yields one record of 29 beats on the AXI4-Stream
 master, in the order of the accepts. ``m_axis_tlast_o`` is high on beat 28
 only. There is no ``tkeep`` or ``tstrb``. Once ``m_axis_tvalid_o`` is high it
 stays high with stable data until the beat is transferred.
+
+With ``m_axis_tready_i`` high and the derandomizer at its busy threshold, one
+record leaves every three crossings, with ``m_axis_tvalid_o`` low in one cycle
+per record. While more than one crossing in three is accepted, records leave
+more slowly.
 
 .. list-table::
    :header-rows: 1

@@ -202,9 +202,12 @@ Design notes that a user should know
   the strobe rules guarantee. Assertions check it.
 * Reserved bits of table words read as 0, as for registers.
 * A record of 29 beats fills an eighth RAM word for one beat, so the body
-  write of every crossing takes seven of its ten RAM cycles. The output
-  buffer of ``eul_daq`` holds three words so that the three read cycles
-  left keep the stream at a beat per cycle.
+  write of every crossing takes seven of its ten RAM cycles. The other three
+  take the header write of an accept and the reads of held records. A record
+  needs its header and eight reads, so a full derandomizer sends one record
+  every three crossings, 29 beats in 30 cycles. The output buffer of
+  ``eul_daq`` holds four words so that a read can start in each of those
+  cycles.
 * The spy buffer's control registers are not copied at arming, as the
   architecture first planned. Writes to them are refused while the buffer
   is armed or running, so the values at arming hold for the run without a
