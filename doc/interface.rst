@@ -1030,9 +1030,9 @@ only. There is no ``tkeep`` or ``tstrb``. Once ``m_axis_tvalid_o`` is high it
 stays high with stable data until the beat is transferred.
 
 With ``m_axis_tready_i`` high and the derandomizer at its busy threshold, one
-record leaves every three crossings, with ``m_axis_tvalid_o`` low in one cycle
-per record. While more than one crossing in three is accepted, records leave
-more slowly.
+record leaves every three crossings, with ``m_axis_tvalid_o`` low in at most
+one cycle per record. While more than one crossing in three is accepted,
+records leave more slowly.
 
 .. list-table::
    :header-rows: 1
