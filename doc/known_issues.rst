@@ -279,8 +279,9 @@ Verification gaps
   ``trk_swap``) ask for a record of every tagged crossing and space those
   crossings at least four apart, because a record of 28 beats left the
   stream every 34 to 35 cycles with ``tready`` held high, and closer
-  spacing filled the derandomizer. The record leave time with 29 beats and
-  the three-word output buffer has not been measured. ``r11_track_crc``,
+  spacing filled the derandomizer. With 29 beats and the four-word output
+  buffer, ``daq_rate`` (seeds 1 to 4 on ``make harness``) measured one
+  record every 30 cycles at the busy threshold. ``r11_track_crc``,
   which accepts every crossing, was lengthened from 120 to 160 crossings
   after its fault, because with the 29-beat record seed 3 recorded
   crossings with 18 of the 20 photons at the seam that the test needs.

@@ -1149,6 +1149,7 @@ void test_spy_disarm(Env& env);
 void test_csr_map(Env& env);
 void test_spy_run(Env& env);
 void test_spy_window_timing(Env& env);
+void test_daq_rate(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1215,6 +1216,7 @@ const std::vector<TestCase>& tests() {
       {"csr_map", test_csr_map},
       {"spy_run", test_spy_run},
       {"spy_window_timing", test_spy_window_timing},
+      {"daq_rate", test_daq_rate},
   };
   return list;
 }

@@ -102,6 +102,7 @@ no wait state.
 | `tests_cover.cpp`, `tests_mutants.cpp` | directed tests for cover points of the test plan and for mutants that survived their first test |
 | `tests_spy_play.cpp` | spy and playback runs: round trip, masked and unlocked lanes, resync, swap and reset during a run |
 | `tests_spy_window.cpp` | spy buffer window accesses back to back and their cycles from setup to `pready_o` |
+| `tests_daq_rate.cpp` | the record rate of the derandomizer at its busy threshold |
 | `dut_rtl.cpp`, `dut_model.cpp` | the design under test and its model stand-in |
 | `regress.py` | the regression runner behind `make test` |
 
@@ -188,6 +189,7 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `muons` | duplicates at every lane boundary, grid edges, deposits next to muons |
 | `menus` | count, sum, true and reserved conditions, truth tables with vetoes, prescales with exact counts, masks, rules |
 | `daq` | 50% and random `tready`, long stalls, six records held, `daq_busy_i` windows |
+| `daq_rate` | every algorithm true on every crossing and `tready` high throughout. Once six records are held, 300 crossings with the rules off, then after a swap at a marker 300 with rule 0 at one accept in three crossings. Each run fails with fewer than 99 records ended, or with `m_axis_tvalid_o` low in more than one cycle from the first beat of a record to that of the next while the next is held, and prints its records, idle cycles and largest idle run |
 | `swap` | two swaps with one field changed between them, marker at a random phase, errors while a swap is pending |
 | `reset` | register reset values, `PSLVERR` on unmapped and read-only addresses, reset in mid-traffic and activity in the first cycle after it |
 | `soak` | lane errors, markers at any phase, busy windows, stalls, swaps, resyncs and `LANE_EN` changes at random times |
