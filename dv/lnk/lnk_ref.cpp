@@ -134,12 +134,18 @@ void Link::end_candidate(int l, int64_t t) {
   uint32_t side = frame_side(w);
   int x = static_cast<int>((side >> kXnumLsb) & kXnumMask);
   bool crc = (side >> kCrcLsb) == frame_crc(w);
+  int number = tags_[c].xnum;
+  bool window = phase + kCycles <= kMaxSkew;
+
+  // a marker crossing after one numbered 0 shares its number, and a frame
+  // early in it can belong to either crossing
+  bool twin = c > 0 && tags_[c - 1].xnum == number && x == number && window;
   int skew = -1;
   int64_t lock_xing = 0;
-  if (x == tags_[c].xnum) {
+  if (x == number && !twin) {
     skew = phase;
     lock_xing = c;
-  } else if (x == ((tags_[c].xnum - 1) & kXnumMask) && phase + kCycles <= kMaxSkew) {
+  } else if (x == ((number - 1) & kXnumMask) && window) {
     skew = phase + kCycles;
     lock_xing = c - 1;
   }
@@ -154,6 +160,10 @@ void Link::end_candidate(int l, int64_t t) {
   }
   if (valid && crc) {
     ++xnum_fails;
+    twin_fails += twin;
+    if (l == trace)
+      std::printf("  ref %lld lane %d candidate from %lld fails on crossing number %d%s\n",
+                  static_cast<long long>(t), l, static_cast<long long>(t - 9), x, twin ? ", shared" : "");
     return;
   }
   ln.marked[phase] = true;

@@ -92,7 +92,7 @@ class Link {
   std::deque<std::pair<int64_t, std::array<bool, kLanes>>> lane_errs;
 
   // event counts for the summary
-  int64_t locks = 0, drops = 0, marks = 0, mark_resets = 0, xnum_fails = 0;
+  int64_t locks = 0, drops = 0, marks = 0, mark_resets = 0, xnum_fails = 0, twin_fails = 0;
   int64_t err_crc = 0, err_slip = 0, err_start = 0, err_valid = 0, errors = 0;
   int64_t err_clears = 0, masked_takes = 0;
 

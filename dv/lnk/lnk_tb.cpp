@@ -3,6 +3,7 @@
 #include <cstdint>
 #include <cstdio>
 #include <cstdlib>
+#include <map>
 #include <memory>
 #include <random>
 #include <string>
@@ -65,6 +66,17 @@ enum class Mode { Alive, Dead, Garbage };
 
 enum Fault { NoFault, CrcFault, SlipFault, StartFault, ValidFault, NumFaults };
 
+// random traffic, or error-free lanes hunting after markers next to a
+// crossing numbered 0
+enum class Case { Random, Twin, Wrap };
+
+// lanes lock after the marker and hold the lock up to the resync or the end
+// of the run
+struct Segment {
+  int64_t marker;
+  int64_t resync;
+};
+
 struct Lane {
   int skew = 0;
   int next_skew = -1;
@@ -78,7 +90,7 @@ struct Lane {
 
 class Bench {
  public:
-  Bench(uint64_t seed, int64_t crossings) : rng_(seed), seed_(seed), crossings_(crossings) {}
+  Bench(uint64_t seed, int64_t crossings, Case kind);
   int run();
 
  private:
@@ -95,10 +107,21 @@ class Bench {
   void compare();
   void mismatch(const char* what, int lane, uint64_t expect, uint64_t got);
   void directed(int64_t n);
+  void schedule();
+  void check_clean();
+  int summary();
+  int summary_clean();
 
   std::mt19937_64 rng_;
   uint64_t seed_;
   int64_t crossings_;
+  Case case_;
+  std::string label_;
+  std::vector<int64_t> markers_;
+  std::vector<int64_t> resyncs_;
+  std::map<int64_t, int> jumps_;
+  std::vector<Segment> segments_;
+  std::map<std::string, int64_t> tally_;
   std::unique_ptr<Veul_lnk> top_;
   Link ref_;
   int64_t t_ = 0;
@@ -128,14 +151,48 @@ class Bench {
   int64_t clr_pulses_ = 0;
   std::array<int64_t, NumFaults> faults_{};
   int tie_lane_ = -1;
+  int64_t lock_checks_ = 0;
+  int64_t row_checks_ = 0;
+  std::array<int64_t, kLanes> locked_since_{};
 };
+
+Bench::Bench(uint64_t seed, int64_t crossings, Case kind)
+    : rng_(seed), seed_(seed), crossings_(crossings), case_(kind) {
+  locked_since_.fill(-1);
+  if (kind == Case::Twin) label_ = " twin";
+  if (kind == Case::Wrap) label_ = " wrap";
+  schedule();
+}
+
+void Bench::schedule() {
+  // markers at 1 and 2 from reset make three crossings numbered 0, and the
+  // last pair comes with its first marker ahead of the lock drop
+  if (case_ == Case::Twin) {
+    crossings_ = 55;
+    markers_ = {1, 2, 17, 18, 36, 37};
+    resyncs_ = {15, 35};
+    segments_ = {{2, 15}, {18, 35}, {37, 55}};
+  }
+
+  // the numbers jump ahead while the link is unaligned after a resync, so
+  // that 4095 and the wrap come within a short run. The first marker after
+  // a wrap follows the crossing numbered 0, and the second falls on it.
+  if (case_ == Case::Wrap) {
+    crossings_ = 50;
+    markers_ = {3, 18, 34};
+    resyncs_ = {12, 30};
+    jumps_ = {{14, 4093}, {32, 4094}};
+    segments_ = {{3, 12}, {18, 30}, {34, 50}};
+  }
+}
 
 void Bench::mismatch(const char* what, int lane, uint64_t expect, uint64_t got) {
   ++errors_;
+  ++tally_[what];
   if (errors_ <= 20) {
     int64_t n = t_ >= t0_ ? (t_ - t0_) / kCycles : -1;
-    std::printf("MISMATCH seed %llu cycle %lld crossing %lld lane %d %s: expected 0x%llx got 0x%llx\n",
-                static_cast<unsigned long long>(seed_), static_cast<long long>(t_),
+    std::printf("MISMATCH seed %llu%s cycle %lld crossing %lld lane %d %s: expected 0x%llx got 0x%llx\n",
+                static_cast<unsigned long long>(seed_), label_.c_str(), static_cast<long long>(t_),
                 static_cast<long long>(n), lane, what, static_cast<unsigned long long>(expect),
                 static_cast<unsigned long long>(got));
   }
@@ -159,12 +216,24 @@ void Bench::write_frame(int l, int64_t n, bool& bad) {
   }
   int xnum = ref_.tag(n).xnum;
   Fault fault = NoFault;
-  if (!ref_.resync_at(n) && chance(0.004)) fault = static_cast<Fault>(1 + rand(NumFaults - 1));
+  if (case_ == Case::Random && !ref_.resync_at(n) && chance(0.004)) fault = static_cast<Fault>(1 + rand(NumFaults - 1));
   if (!ref_.resync_at(n) && l == tie_lane_ && (n == 60 || n == 140)) fault = CrcFault;
   for (auto& [at, lane] : forced_fault_)
     if (at == n && lane == l && !ref_.resync_at(n)) fault = CrcFault;
   if (fault == SlipFault) xnum = (xnum + 1 + static_cast<int>(rand(4095))) & lnkref::kXnumMask;
   lnkref::seal_frame(w.data(), xnum);
+
+  // a crc bit at the start position of words 5 to 9 can start a false
+  // candidate that hides the next frame, so the directed cases draw again
+  // until every lane meets the frames around its markers
+  auto crc_start = [&w] {
+    return std::any_of(w.begin() + 5, w.end(), [](const Word& x) { return (x.data >> 32) & 1u; });
+  };
+  while (case_ != Case::Random && crc_start()) {
+    for (Word& x : w) x.data = rng_() & 0xFFFFFFFFull;
+    lnkref::seal_frame(w.data(), xnum);
+  }
+
   if (fault == CrcFault) {
     int k = static_cast<int>(rand(kFrameWords));
     int b = static_cast<int>(rand(kWordW));
@@ -189,32 +258,45 @@ void Bench::write_frame(int l, int64_t n, bool& bad) {
 void Bench::plan_crossing(int64_t n) {
   Tag tag;
   bool resync = false;
-  bool marker = n == next_marker_;
-  if (marker) next_marker_ = n + 15 + static_cast<int64_t>(rand(36));
+  bool marker = false;
+  if (case_ == Case::Random) {
+    marker = n == next_marker_;
+    if (marker) next_marker_ = n + 15 + static_cast<int64_t>(rand(36));
 
-  // resync, with a marker close behind it
-  bool forced = n == 200 && n + 30 < crossings_;
-  if (forced || (n > 20 && n - last_resync_ > 12 && n + 30 < crossings_ && chance(1.0 / 120))) {
-    resync = true;
-    last_resync_ = n;
-    int after = forced ? 1 : static_cast<int>(rand(6));
-    if (after <= 1) {
-      // a marker at the resync or the one after it keeps the guard
-      if (after == 0) marker = true;
-      if (after == 1) next_marker_ = n + 1;
-    } else {
-      next_marker_ = n + after;
+    // resync, with a marker close behind it
+    bool forced = n == 200 && n + 30 < crossings_;
+    if (forced || (n > 20 && n - last_resync_ > 12 && n + 30 < crossings_ && chance(1.0 / 120))) {
+      resync = true;
+      last_resync_ = n;
+      int after = forced ? 1 : static_cast<int>(rand(6));
+      if (after <= 1) {
+        // a marker at the resync or the one after it keeps the guard
+        if (after == 0) marker = true;
+        if (after == 1) next_marker_ = n + 1;
+      } else {
+        next_marker_ = n + after;
+      }
+      for (int l = 0; l < kLanes; ++l)
+        if (l != tie_lane_ && chance(0.3)) lane_[l].next_skew = static_cast<int>(rand(kMaxSkew + 1));
     }
-    for (int l = 0; l < kLanes; ++l)
-      if (l != tie_lane_ && chance(0.3)) lane_[l].next_skew = static_cast<int>(rand(kMaxSkew + 1));
+    if (n == 0) marker = false;
+    xnum_ = (n == 0 || marker) ? 0 : (xnum_ + 1) & lnkref::kXnumMask;
+  } else {
+    marker = std::count(markers_.begin(), markers_.end(), n) > 0;
+    resync = std::count(resyncs_.begin(), resyncs_.end(), n) > 0;
+    auto jump = jumps_.find(n);
+    if (n == 0 || marker)
+      xnum_ = 0;
+    else if (jump != jumps_.end())
+      xnum_ = jump->second;
+    else
+      xnum_ = (xnum_ + 1) & lnkref::kXnumMask;
   }
-  if (n == 0) marker = false;
-  xnum_ = (n == 0 || marker) ? 0 : (xnum_ + 1) & lnkref::kXnumMask;
   tag.xnum = xnum_;
   tag.first = marker;
   tag.bank = rand(2);
   tag.trig_en = rand(2);
-  directed(n);
+  if (case_ == Case::Random) directed(n);
   ref_.start_crossing(tag, resync);
 
   // skews change from the crossing after a resync
@@ -229,7 +311,8 @@ void Bench::plan_crossing(int64_t n) {
   for (int l = 0; l < kLanes; ++l) {
     Lane& ln = lane_[l];
     if (ln.mode != Mode::Alive && n >= ln.mode_until) ln.mode = Mode::Alive;
-    if (ln.mode == Mode::Alive && n > 10 && l != tie_lane_ && !ref_.resync_at(n) && chance(1.0 / 1500)) {
+    if (case_ == Case::Random && ln.mode == Mode::Alive && n > 10 && l != tie_lane_ && !ref_.resync_at(n) &&
+        chance(1.0 / 1500)) {
       ln.mode = chance(0.5) ? Mode::Dead : Mode::Garbage;
       ln.mode_until = n + 2 + static_cast<int64_t>(rand(12));
     }
@@ -302,6 +385,7 @@ bool Bench::cnt_clear_safe(int64_t t) const {
 void Bench::drive_controls() {
   clr_.fill(false);
   cnt_clear_ = false;
+  if (case_ != Case::Random) return;
   bool boundary = read_phase(t_, 2);
 
   for (auto& [at, l] : forced_clr_)
@@ -421,6 +505,57 @@ void Bench::compare() {
     if (got.error != want.error) mismatch("lane_status_o.error", l, want.error, got.error);
     if (got.err_cnt != want.err_cnt) mismatch("lane_status_o.err_cnt", l, want.err_cnt, got.err_cnt);
   }
+
+  if (case_ != Case::Random) check_clean();
+}
+
+void Bench::check_clean() {
+  // no frame error, mask or count on any lane, and a lock only at the
+  // lane's own skew
+  for (int l = 0; l < kLanes; ++l) {
+    uint64_t raw = get(top_->lane_status_o, l * kStatusW, kStatusW);
+    bool locked = (raw >> 18) & 1u;
+    uint64_t skew = (raw >> 19) & 0xF;
+    if (raw & 0xFFFF) mismatch("clean lane_status_o.err_cnt", l, 0, raw & 0xFFFF);
+    if ((raw >> 16) & 1u) mismatch("clean lane_status_o.error", l, 0, 1);
+    if ((raw >> 17) & 1u) mismatch("clean lane_status_o.masked", l, 0, 1);
+    if (locked && skew != static_cast<uint64_t>(lane_[l].skew))
+      mismatch("clean lane_status_o.skew", l, lane_[l].skew, skew);
+    if (!locked) locked_since_[l] = -1;
+    if (locked && locked_since_[l] < 0) locked_since_[l] = t_;
+  }
+  if (get(top_->lane_err_o, kErrTagLsb + 15, 1))
+    for (int l = 0; l < kLanes; ++l)
+      if (get(top_->lane_err_o, l, 1)) mismatch("clean lane_err_o.err", l, 0, 1);
+
+  // every lane locked in the cycle before the lock drop, or at the end
+  for (const Segment& seg : segments_) {
+    int64_t last = seg.resync < crossings_ ? t0_ + kCycles * seg.resync + lnkref::kReadDelay - 1
+                                           : t0_ + kCycles * crossings_ - 1;
+    if (t_ != last) continue;
+    for (int l = 0; l < kLanes; ++l) {
+      ++lock_checks_;
+      if (locked_since_[l] < 0) mismatch("clean lane_status_o.locked before the drop", l, 1, 0);
+    }
+  }
+
+  // once a lane has shown its lock for 20 cycles, every crossing read up to
+  // the resync carries its words at its own skew
+  int64_t since = t_ - t0_ - lnkref::kReadDelay - 2;
+  if (since < 0) return;
+  int64_t n = since / kCycles;
+  int k = static_cast<int>(since % kCycles);
+  int64_t tn = t0_ + kCycles * n;
+  for (const Segment& seg : segments_) {
+    if (n <= seg.marker || n >= seg.resync) continue;
+    for (int l = 0; l < kLanes; ++l) {
+      if (locked_since_[l] < 0 || tn + lnkref::kReadDelay < locked_since_[l] + 20) continue;
+      ++row_checks_;
+      uint64_t want = lane_[l].driven[(tn + lane_[l].skew + k) % kRing].data & 0xFFFFFFFFull;
+      uint64_t got = get(top_->row_o, l * kPayloadW, kPayloadW);
+      if (got != want) mismatch("clean row_o payload", l, want, got);
+    }
+  }
 }
 
 void Bench::tick() {
@@ -483,16 +618,23 @@ int Bench::run() {
   std::vector<int> order(kLanes);
   for (int l = 0; l < kLanes; ++l) order[l] = l;
   std::shuffle(order.begin(), order.end(), rng_);
-  for (int i = 0; i < kLanes; ++i) lane_[order[i]].skew = i <= kMaxSkew ? i : static_cast<int>(rand(kMaxSkew + 1));
-  lane_[lnkref::kTrkLane0 + rand(8)].skew = 10 + static_cast<int>(rand(3));
-  lane_[lnkref::kMuoLane0 + rand(4)].skew = 11;
-  lane_[rand(64)].skew = 12;
-  tie_lane_ = order[5];
-  lane_[tie_lane_].skew = 5;
+  if (case_ == Case::Random) {
+    for (int i = 0; i < kLanes; ++i)
+      lane_[order[i]].skew = i <= kMaxSkew ? i : static_cast<int>(rand(kMaxSkew + 1));
+    lane_[lnkref::kTrkLane0 + rand(8)].skew = 10 + static_cast<int>(rand(3));
+    lane_[lnkref::kMuoLane0 + rand(4)].skew = 11;
+    lane_[rand(64)].skew = 12;
+    tie_lane_ = order[5];
+    lane_[tie_lane_].skew = 5;
+  } else {
+    // three lanes at every skew, and half the lanes at 10 to 12
+    for (int i = 0; i < kLanes; ++i)
+      lane_[order[i]].skew = i < 3 * (kMaxSkew + 1) ? i % (kMaxSkew + 1) : kCycles + static_cast<int>(rand(3));
+  }
   for (Lane& ln : lane_) ln.future_at.fill(-1);
 
   // links that come up late, dead or babbling
-  for (int i = 0; i < 6; ++i) {
+  for (int i = 0; i < 6 && case_ == Case::Random; ++i) {
     int l = static_cast<int>(rand(kLanes));
     if (l == tie_lane_) continue;
     Lane& ln = lane_[l];
@@ -520,21 +662,25 @@ int Bench::run() {
     top_->eval();
   }
   top_->rst_ni = 1;
+  // the directed cases run to the end, to show every check that fails
   int64_t end = t0_ + kCycles * crossings_;
-  while (t_ < end && errors_ == 0) {
+  while (t_ < end && (errors_ == 0 || case_ != Case::Random)) {
     if (t_ >= kWatchdogCycles) {
-      std::printf("FAIL lnk seed %llu: watchdog at cycle %lld\n", static_cast<unsigned long long>(seed_),
-                  static_cast<long long>(t_));
+      std::printf("FAIL lnk seed %llu%s: watchdog at cycle %lld\n", static_cast<unsigned long long>(seed_),
+                  label_.c_str(), static_cast<long long>(t_));
       return 1;
     }
     if (Verilated::gotFinish()) {
-      std::printf("FAIL lnk seed %llu: $finish or assertion at cycle %lld\n",
-                  static_cast<unsigned long long>(seed_), static_cast<long long>(t_));
+      std::printf("FAIL lnk seed %llu%s: $finish or assertion at cycle %lld\n",
+                  static_cast<unsigned long long>(seed_), label_.c_str(), static_cast<long long>(t_));
       return 1;
     }
     tick();
   }
+  return case_ == Case::Random ? summary() : summary_clean();
+}
 
+int Bench::summary() {
   std::printf("lnk seed %llu: %lld crossings, %lld cycles, %lld locks, %lld drops, %lld lane errors "
               "(crc %lld, slip %lld, start %lld, valid %lld), %lld error bits seen\n",
               static_cast<unsigned long long>(seed_), static_cast<long long>(crossings_),
@@ -580,7 +726,50 @@ int Bench::run() {
                 static_cast<long long>(errors_));
     return 1;
   }
-  std::printf("PASS lnk seed %llu\n", static_cast<unsigned long long>(seed_));
+  return 0;
+}
+
+int Bench::summary_clean() {
+  std::printf("lnk seed %llu%s: %lld crossings, %lld cycles, %lld locks, %lld drops, %lld lane errors, "
+              "%lld crossing-number fails, %lld of them on a shared number, %lld bad-phase marks, "
+              "%lld lock checks, %lld row checks\n",
+              static_cast<unsigned long long>(seed_), label_.c_str(), static_cast<long long>(crossings_),
+              static_cast<long long>(t_), static_cast<long long>(ref_.locks), static_cast<long long>(ref_.drops),
+              static_cast<long long>(ref_.errors), static_cast<long long>(ref_.xnum_fails),
+              static_cast<long long>(ref_.twin_fails), static_cast<long long>(ref_.marks),
+              static_cast<long long>(lock_checks_), static_cast<long long>(row_checks_));
+  int64_t resyncs = static_cast<int64_t>(resyncs_.size());
+
+  // a lane whose frames start in the first three cycles of a crossing meets
+  // a shared number at least once
+  int64_t shared = std::count_if(lane_.begin(), lane_.end(),
+                                 [](const Lane& ln) { return ln.skew % kCycles <= kMaxSkew - kCycles; });
+  int64_t segments = static_cast<int64_t>(segments_.size());
+  const std::pair<const char*, bool> reached[] = {
+      {"takes", takes_checked_ + 3 >= crossings_},
+      {"lane error lists", lane_err_checks_ + 3 >= crossings_},
+      {"locks of every lane after every marker", ref_.locks == kLanes * segments},
+      {"drops", ref_.drops == resyncs},
+      {"error-free frames", ref_.errors == 0},
+      {"shared-number fails", ref_.twin_fails >= shared},
+      {"lock checks", lock_checks_ == kLanes * segments},
+      {"row checks", row_checks_ > 0},
+  };
+  for (const auto& [what, ok] : reached) {
+    if (!ok) {
+      std::printf("MISMATCH seed %llu%s: the run did not reach its %s\n", static_cast<unsigned long long>(seed_),
+                  label_.c_str(), what);
+      ++errors_;
+    }
+  }
+  if (errors_) {
+    for (const auto& [what, count] : tally_)
+      std::printf("lnk seed %llu%s: %lld mismatches of %s\n", static_cast<unsigned long long>(seed_),
+                  label_.c_str(), static_cast<long long>(count), what.c_str());
+    std::printf("FAIL lnk seed %llu%s: %lld mismatches\n", static_cast<unsigned long long>(seed_), label_.c_str(),
+                static_cast<long long>(errors_));
+    return 1;
+  }
   return 0;
 }
 
@@ -596,7 +785,8 @@ int main(int argc, char** argv) {
   if (arg && *arg) crossings = std::strtoll(arg + 11, nullptr, 10);
   Verilated::randReset(2);
   Verilated::randSeed(static_cast<int>(seed & 0x7FFFFFFF));
-  Bench bench(seed, crossings);
-  int rc = bench.run();
+  int rc = 0;
+  for (Case kind : {Case::Random, Case::Twin, Case::Wrap}) rc |= Bench(seed, crossings, kind).run();
+  if (rc == 0) std::printf("PASS lnk seed %llu\n", static_cast<unsigned long long>(seed));
   return rc;
 }
