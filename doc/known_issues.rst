@@ -229,8 +229,24 @@ Verification gaps
 * The lane error counter saturating at 65535 and the rate counters wrapping
   modulo 2^32 are proved (``lnk_lane_counter`` and ``rate_wrap`` in
   ``doc/formal.rst``) but not reached in simulation, where they would need
-  655,000 cycles and 2^32 crossings. ``make test-lnk`` does not reach the
-  crossing-number wrap from 4095 to 0 either.
+  655,000 cycles and 2^32 crossings. ``make test-lnk`` reaches the
+  crossing-number wrap from 4095 to 0 only while the link is unaligned after
+  a resync, where its crossing numbers jump ahead to 4093 or 4094 instead of
+  counting a whole orbit. Its lanes are unlocked at the wrap and lock on the
+  markers after it, so no locked lane checks frames across the wrap.
+* The cases of ``make test-lnk`` with markers next to a crossing numbered 0
+  draw their payloads again until no CRC bit sets the start position of
+  words 5 to 9, so that every lane meets the frames around the markers. A
+  false candidate that overlaps a frame with a shared crossing number is
+  therefore left to the random case, which applies markers at consecutive
+  crossings only when a resync falls next to a scheduled marker. The cases
+  check in every cycle that a locked lane shows its own skew, and that every
+  lane is locked before the next lock drop, but they check the cycle of each
+  lock only against the lane reference.
+* The lane hunt of the model (``dv/model/eul_model.cpp``) has no rule yet
+  for a crossing number shared by two crossings (``doc/interface.rst``, Lane
+  lock). A top-level test with a marker after a crossing numbered 0 would
+  expect the lanes that the RTL leaves hunting to lock.
 * ``make test-lnk`` compares ``lane_status_o`` only once the expected value
   has held for four cycles, because the specification gives the lane status
   at the registers and not the unit's own delay. Its reference treats a
