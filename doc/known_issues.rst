@@ -73,6 +73,99 @@ Targets not yet met or not yet measured
   seven lanes, one engine, one algorithm unit and the algorithm table
   routed, which leave out the wiring between them. The e/gamma sorter is
   routed at 20 of its 32 inputs and 6 of its 12 list entries.
+* No layout run times a path that crosses a unit boundary without a
+  register on both sides. Every unit run takes 750 ps of input delay and
+  750 ps of output delay from ``syn/constraints.sdc``, and its ports have no
+  driving cell or load, so each run checks only its own side of such a path
+  against its share of the cycle. The joined paths are timed only by
+  ``make synth``, in the netlist of the whole block before placement, and
+  have not been timed after placement. The list below comes from a Yosys
+  read of the RTL of each unit (``read_slang`` with ``SYNTHESIS`` and
+  ``EUL_ASAP7``, as in ``make synth``), in which every port of every layout
+  run was traced to its first flip-flop or register file. A port counts as
+  registered when it connects to flip-flop or register-file pins through
+  wiring alone, and the enable and synchronous reset of a flip-flop count as
+  its pins. A connection between two runs is listed when both of its ends
+  have logic.
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Driving run and port
+       - Logic before the port
+       - Receiving run and port
+       - Logic after the port
+       - Routed figure
+     * - ``eul_lnk``, ``lane_part_o`` (76 bits)
+       - select of the kept taking-part bit in the cycle of a cancelled
+         clear (``part_now``)
+       - ``eul_spy``, ``lane_part_i``
+       - select into the write data of the status tiles
+       - +76.9 ps at WC into the output delay, the worst path of
+         ``make pnr UNIT=eul_lnk_layout``
+     * - ``eul_lnk``, ``ready_o``
+       - AND of the lane enables from ``eul_csr`` and the lane locks, with
+         the alignment and the crossing start from ``eul_tcs``
+       - ``eul_csr``, ``lnk_ready_i``
+       - read select of ``STATUS`` into ``prdata_o``
+       - +388.0 ps with 16 lanes (``eul_lnk_layout``), +87.9 ps with 76
+         lanes (``RUN=eul_lnk_reduced`` before the spy)
+     * - ``eul_lnk``, ``lane_status_o`` (masked and error bits of the 76
+         lanes)
+       - flags forced low in the cycle of the word-0 read that takes a clear
+       - ``eul_csr``, ``lane_status_i``
+       - read select of the lane status into ``prdata_o``
+       - none
+     * - ``eul_spy``, ``play_o`` (76 bits)
+       - AND of the run flag and the playback mode bit of each lane from
+         ``eul_csr``
+       - ``eul_lnk``, ``play_i``
+       - select of the playback and taking-part registers at the word-0
+         read
+       - none
+     * - ``eul_spy``, ``play_part_o`` (76 bits)
+       - AND of ``play_o`` and the taking-part bit read from the status
+         tile
+       - ``eul_lnk``, ``play_part_i``
+       - select of the taking-part register at the word-0 read
+       - none
+     * - ``eul_cal``, ``clear_done_o``
+       - inverted clear state of the tables, then the AND in ``eul_top``
+         with the clear-done outputs of ``eul_gdl`` and ``eul_bdt``
+         (``tables_ready``)
+       - ``eul_tcs`` and ``eul_csr``, ``tables_ready_i``
+       - AND with the rate-counter ready into ``tables_q``, and the start
+         of a table access and ``STATUS`` in ``eul_csr``
+       - none
+
+  ``make synth`` gives the first path 894.8 ps of slack before placement
+  (``doc/timing.rst``, Release 2.0). The AND of ``tables_ready`` is the only
+  logic of ``eul_top``, and no run contains it. ``ready_o`` also drives
+  ``eul_tcs``, which takes it straight into ``ready_q``, so that path is
+  bounded by the two runs. Inside ``eul_gdl`` every port of the engine, pair
+  unit and algorithm unit runs has a register on one side. The table runs
+  meet logic of the unit itself, with logic on both sides, at the ports
+  below. These paths are timed only in the reduced run of the whole unit
+  (``RUN=eul_gdl_reduced``), which keeps both tables:
+
+  .. list-table::
+     :header-rows: 1
+
+     * - Ports of both tables
+       - Logic in ``eul_gdl``
+       - Logic in the table
+     * - ``rd_req_i``, ``rd_row_i``, ``rd_bank_i``
+       - read schedule, the next phase and bank from the e/gamma list valid
+       - read address select and the hold-off of a table access
+     * - ``acc_req_i``, ``acc_row_i``
+       - decode of ``tbl_req_i``
+       - access state and read address select
+     * - ``acc_wrow_i``
+       - merge of the APB word into the read row (``eul_gdl_word``)
+       - clear and copy select into the register-file write data
+     * - ``acc_valid_o``
+       - OR of both tables into the answer registers of ``eul_gdl_word``
+       - compare of the access state
 * The detailed route of ``eul_trk`` with the track vertex and isolation
   peaks at 15.0 GB on its final text (80,325 instances), with the rail cuts
   spaced as for the other large dies, against 21.9 GB before them, so it
