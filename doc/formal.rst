@@ -526,8 +526,8 @@ Limits
   which needs a crossing whose rows are all read and is checked by
   ``SwapClearsInTime`` in simulation.
 * ``csr_copy`` does not check shadow reads set up between the marker
-  crossing of a swap and its end, because the specification leaves the
-  cycle of the register copy open within that window.
+  crossing of a swap and its end, so no proof covers the cycle from which
+  the specification shows the register copy (``t_M + 98``).
 * The checks of ``csr_copy``, ``swap_cal_copy``, ``swap_gdl_copy`` and
   ``rate_wrap`` that compare reads with a model of one register, table word
   or counter have no assertion in the RTL. The rate counter reads are

@@ -184,9 +184,10 @@ counted at their start.
 A resync applied at crossing ``T`` makes ``T`` the first guarded crossing.
 Trigger-enable is low for ``T``. When word 0 of crossing ``T`` is read from
 the lane buffers (cycle ``t_T + 14``), every lane drops its lock, its mask
-and its sticky error flag, and the link alignment is cleared. Crossings
-started before ``T`` are read whole with the old locks. A resync leaves
-records, configuration, counters and a pending swap alone.
+and its sticky error flag, and the link alignment is cleared. A frame that
+ends in the drop cycle is not checked. Crossings started before ``T`` are
+read whole with the old locks. A resync leaves records, configuration,
+counters and a pending swap alone.
 
 Trigger-enable
 ~~~~~~~~~~~~~~
@@ -377,8 +378,9 @@ start a new candidate with the word right after a failed candidate's last
 word. Marks are cleared when all ten phases are marked, when the lane locks,
 at a lock drop and at the start of every crossing whose tag has its first
 flag set, so a transmission error during the hunt delays a lock by at most
-one orbit. A candidate still in progress at a lock drop is abandoned, and so
-is one that would lock in the drop cycle.
+one orbit. A phase marked by a candidate whose last word is in the start
+cycle of such a crossing stays marked. A candidate still in progress at a
+lock drop is abandoned, and so is one that would lock in the drop cycle.
 
 The link is ready in cycle ``c`` when, in cycle ``c - 1``, it was aligned
 and every lane then enabled in ``LANE_EN`` was locked.
@@ -400,8 +402,10 @@ the lane is masked from crossing ``n+1`` on. A masked lane stays locked and
 checked. A frame error is taken to occur in the cycle of the frame's last
 word. Writing 1 to the lane's bit in ``LANE_ERR`` clears its flag and its
 mask. The clear takes effect at the first word-0 read at least two
-cycles after the cycle in which the write completes. If a frame error and a
-clear meet in the same cycle, the error wins.
+cycles after the cycle in which the write completes. It also removes an
+error taken after the write and before that word-0 read, which still counts
+and is still carried in the record. If a frame error and a clear meet in the
+same cycle, the error wins.
 
 Taking part
 ~~~~~~~~~~~
@@ -412,7 +416,8 @@ a crossing before ``n``, and not masked by an error of a crossing before
 ``n``. A lane
 that does not take part delivers zero payloads for all ten words of ``n``:
 zero towers on a calorimeter lane and invalid objects on a track or muon
-lane.
+lane. ``LANE_EN`` acts only on taking part and link readiness. A disabled
+lane still hunts, locks and is checked.
 
 Calorimeter
 -----------
@@ -1287,19 +1292,22 @@ Global registers
      - 
      - ``[0]`` active bank, ``[1]`` swap pending, ``[2]`` tables or rate
        counters clearing,
-       ``[3]`` trigger-enable of the latest crossing, ``[4]`` link ready,
+       ``[3]`` trigger-enable of the crossing most recently started,
+       ``[4]`` link ready,
        ``[5]`` derandomizer busy (six or more records held), ``[11:8]``
        records held
    * - 0x000C
      - ``EVENTS``
      - RW1C
      - 0
-     - ``[0]`` MARKER_OFF, ``[1]`` RESYNC_OFF, ``[2]`` STROBE_ERR
+     - ``[0]`` MARKER_OFF, ``[1]`` RESYNC_OFF, ``[2]`` STROBE_ERR. A clear
+       completing in cycle ``c`` clears the events of cycles up to ``c - 2``.
+       An event in ``c - 1`` or later stays set.
    * - 0x0010
      - ``XING``
      - RO
      - 0
-     - ``[11:0]`` number of the latest crossing
+     - ``[11:0]`` number of the crossing most recently started
    * - 0x0014
      - ``ORBIT``
      - RO
@@ -1339,7 +1347,8 @@ Global registers
      - ``LANE_STAT[l]``
      - RO
      - 0
-     - ``[3:0]`` skew, ``[4]`` locked, ``[5]`` masked, ``[6]`` error,
+     - ``[3:0]`` skew of the latest lock, kept after a lock drop (0 before
+       the first lock), ``[4]`` locked, ``[5]`` masked, ``[6]`` error,
        ``[31:16]`` error count
    * - 0x0300
      - ``SPY_CTRL``
@@ -1374,8 +1383,22 @@ Global registers
      - 0
      - ``[6:0]`` buffer row shown in the window
 
-CNT_CLEAR clears ``EVENT_CNT``, ``DEAD_CNT`` and the lane error counts. A
-counter read in the cycle of an increment returns the value before it.
+A register read whose setup phase is in cycle ``s`` returns the state of a
+cycle fixed relative to ``s``. ``XING``, ``ORBIT`` and ``STATUS`` bits 0 and
+3 show the crossing most recently started in cycle ``s - 1`` or earlier. The
+other ``STATUS`` bits show their state in cycle ``s``. ``EVENTS`` shows the
+events of cycles up to ``s - 2``. ``EVENT_CNT`` and ``DEAD_CNT`` count the
+L1As issued before cycle ``s``, except that a read set up in cycle ``c + 1``
+after a CNT_CLEAR write that completes in cycle ``c`` still returns the
+count before the clear. ``LANE_LOCK``, ``LANE_ERR``, ``LANE_MASK`` and
+``LANE_STAT`` show the locks, skews, lock drops, lane error clears and count
+clears of cycles up to ``s``, and the frame errors taken up to cycle
+``s - 3``. Where a frame error taken in cycle ``r`` wins over a clear at the
+word-0 read in ``r``, reads set up in ``r`` and ``r + 1`` show the lane's
+flag and mask clear, and a read set up in ``r + 2`` shows them as they stood
+before the clear.
+
+CNT_CLEAR clears ``EVENT_CNT``, ``DEAD_CNT`` and the lane error counts.
 Let the CTRL write complete in cycle ``c``. CNT_CLEAR acts at a crossing
 boundary of the decision stream: ``EVENT_CNT``, ``DEAD_CNT`` and the rate
 counters count exactly the crossings whose L1A is issued in cycle ``c + 2``
@@ -1572,7 +1595,8 @@ internal reset ends, and the clear does not hold trigger-enable low. An
 access waits
 (``pready_o`` low) until the clear is done, and completes within 140 cycles
 of its setup phase, including one made in the first cycle after reset, and
-within 8 cycles once the clear is done. Writes must have ``pstrb_i`` of 0xF.
+within 8 cycles once the clear is done. Writes must have ``pstrb_i`` of 0xF,
+and a write with other strobes ends with ``pslverr_o`` and has no effect.
 The window is refused while the buffer is armed or running (Spy and
 playback).
 
@@ -1605,14 +1629,15 @@ Swap
 ~~~~
 
 Writing 1 to ``CTRL.SWAP`` requests a swap and sets ``STATUS`` swap
-pending. The crossing that starts at the next orbit marker, and every later
-one, uses the other bank. Once the last crossing with the old bank has made
-its decision, the new active bank is copied into the shadow bank, so that
-software changes only what differs. Registers copy in one cycle and tables
-within one crossing. Swap pending clears when the copy is done, within
-``L + 50`` cycles of the marker crossing's start. While the swap is pending,
-writes to the shadow bank and table accesses end with ``pslverr_o``, and a
-further SWAP write is ignored.
+pending. The crossing that starts at the next orbit marker (crossing ``M``),
+and every later one, uses the other bank. Once the last crossing with the
+old bank has made its decision, the new active bank is copied into the
+shadow bank, so that software changes only what differs. The shadow
+registers hold the copy from cycle ``t_M + 98``, so a shadow read set up in
+that cycle or later returns it. The tables follow, and swap pending is low
+from cycle ``t_M + 119``. A shadow write or a table access set up while the swap
+is pending ends with ``pslverr_o``, and a further SWAP write that completes
+while the swap is pending is ignored.
 
 Reset
 -----

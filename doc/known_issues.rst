@@ -347,21 +347,36 @@ Verification gaps
   lane as lost, by the rule that the error wins. That reading was settled
   after the first run disagreed with the RTL, so that one case is not an
   independent check. It leaves the frames of a resync's own crossing
-  without faults, because the specification does not say whether a frame
-  that ends at the lock drop is checked.
+  without faults, so it does not exercise the rule that a frame ending in
+  the drop cycle is not checked.
 * A stream transfer in the first cycle after reset is not exercised, because
   no record can exist then.
 * The specification gives no cycle for the end of the table and rate counter
   clear after reset. The harness accepts either trigger-enable value for a
   crossing that starts no more than 32 cycles after the first active cycle,
   and checks every later one.
-* The specification bounds the end of a swap copy but does not fix its
-  cycle. From the decision of the last crossing with the old bank
-  (``t_M + 86``, M being the marker crossing) up to the bound
-  ``t_M + 146``, a shadow write or a table access may end with or without
-  ``pslverr_o``. Once the design has answered one of them without an error,
-  or shown swap pending low in ``STATUS``, every later access of the window
-  is compared exactly.
+* Under the specification the shadow registers hold the copy of a swap from
+  cycle ``t_M + 98`` and swap pending is low from ``t_M + 119`` (M being the
+  marker crossing), but the model takes the copy to end anywhere from the
+  decision of the last crossing with the old bank (``t_M + 86``) up to
+  ``t_M + 146``. In that window a shadow write or a table access may end
+  with or without ``pslverr_o``, and a shadow read may show either content.
+  Once the design has answered one of them without an error, or shown swap
+  pending low in ``STATUS``, every later access of the window is compared
+  exactly.
+* Register reads are compared under the model's windows
+  (``dv/model/README.md``), which contain the cycles of the specification
+  without pinning them. A design that showed ``XING``, ``ORBIT``,
+  trigger-enable, the event counts or the lane flags, masks and counts a
+  cycle or two off inside those windows would pass.
+* The model differs from the specification in four accesses, which
+  ``dv/model/README.md`` lists: ``EVENTS`` reads and clears within two
+  cycles of an event, a ``STATUS`` read of the active bank set up in
+  ``t_M``, reads of a lane's flag and mask set up in the cycle of a frame
+  error that wins over a clear or the cycle after, and a SWAP write
+  that completes from ``t_M + 119`` to ``t_M + 146`` before the harness has
+  seen the copy done. A test that makes one of these accesses fails on the
+  model, not on the design.
 * Where the specification leaves the lane hunt open (the cycle in which a
   failed candidate marks its phase, a candidate that would lock in the drop
   cycle), the harness lane state makes the same choices as the model, which
@@ -423,9 +438,9 @@ Verification gaps
   induction did not finish within 5 minutes.
 * ``spy_resync`` uses lane skews of 0 to 3, because with skews up to 12
   the lanes locked again too late for a 12-crossing playback run to leave
-  crossings to compare. The specification does not say at which skew a
-  lane is read after its lock drop, so the rows captured after a drop are
-  not checked.
+  crossings to compare. The rows captured after a drop are not checked,
+  because the harness does not predict the skew at which a lane is then
+  read (the skew of its latest lock).
 * In ``spy_mixed`` the testbench's own tower check follows the receiver's
   view of taking part, not the held bit, so the real CRC error on a lane in
   playback is placed on a track or muon lane only. A calorimeter lane in
@@ -491,11 +506,12 @@ Sign-off runs
   bits instead of the chip's widths, and every bit of a row takes the same
   path. Their read checks against a model of one watched word have no
   simulation assertion. ``csr_copy`` does not check shadow reads between a
-  swap's marker crossing and its end, because the specification leaves the
-  cycle of the register copy open. The swap proof (``csr_swap``) still runs
-  with the trigger rules off. The lane lock proof holds the payload at 0
-  and leaves out link alignment and bad-phase marks. The ``eul_top``
-  assertions run in simulation only (``doc/formal.rst``).
+  swap's marker crossing and its end, so no proof covers the cycle from
+  which the specification shows the register copy (``t_M + 98``). The swap
+  proof (``csr_swap``) still runs with the trigger rules off. The lane lock
+  proof holds the payload at 0 and leaves out link alignment and bad-phase
+  marks. The ``eul_top`` assertions run in simulation only
+  (``doc/formal.rst``).
 * Two mutants are waived as equivalent without a proof, the two waivers
   that the requirements allow, so a later survivor needs a test or a
   proof. ``m14`` (load condition of the algorithm result in ``eul_tcs``)

@@ -132,10 +132,11 @@ Choices where the specification is open:
   not done. A pending DISARM is dropped when the run ends or the buffer goes idle, so a later ARM is
   not cancelled by it.
 * A DISARM leaves ORBIT, MISSED and the crossings taken as they were before its boundary.
-* An unlocked lane is read at its last skew, the one `LANE_STAT` keeps after a lock drop (0 after
-  reset). A lane that locks during a crossing's read is read at its new skew from the lock cycle.
-* A lane disabled in `LANE_EN` still hunts and locks, and is captured at its skew with a status bit
-  of 0.
+* The specification fixes the skew at which an unlocked lane is read, the skew of its latest lock that
+  `LANE_STAT` keeps after a lock drop (0 before the first lock). A lane that locks during a crossing's
+  read is read at its new skew from the lock cycle.
+* The specification fixes that a lane disabled in `LANE_EN` still hunts, locks and is checked. It is
+  captured at its skew with a status bit of 0.
 * The buffer clear does not hold trigger-enable low.
 * Addresses from `0x0320` to `0x0FFF` are unmapped. A window access to an unmapped address, and one
   refused while the buffer is armed or running, tell the model nothing about the clear.
@@ -162,7 +163,8 @@ An APB read completing at edge t is answered from two views of the status regist
 every change from its earliest possible cycle, the late view holds it from one cycle after its latest
 possible cycle. `ApbResp.mask` has a one for every bit on which the views agree. For counters (`XING`,
 `ORBIT`, `EVENT_CNT`, `DEAD_CNT`, error counts and records held) every bit at or below the highest
-differing bit is open. The windows below are the ones the model uses where the specification gives no cycle.
+differing bit is open. The specification fixes the cycle that a register read shows, apart from the end
+of the table clear after reset, and the windows below contain those cycles without pinning them.
 
 | Change | Earliest | Latest |
 | --- | --- | --- |
@@ -174,15 +176,28 @@ differing bit is open. The windows below are the ones the model uses where the s
 | `STATUS` swap pending low | t_M + 86 | t_M + 146 |
 | lock, lock drop, lane error clear, link ready, records held | the cycle given by the specification | the same cycle |
 
-`STATUS` bit 5 (derandomizer busy) has no definition in the specification and is always open. A bank
-window read is open in the bits that differ between the two banks in the flip cycle t_M and the cycle
-after it, and a shadow read is open in the bits that the copy changes while the copy may be running.
+`STATUS` bit 5 (derandomizer busy) is always open. A bank window read is open in the bits that differ
+between the two banks in the flip cycle t_M and the cycle after it, and a shadow read is open in the bits
+that the copy changes while the copy may be running.
 `ApbResp.err_open` is set for shadow writes and table accesses while the swap pending clear may happen.
 The model keeps the swap pending through the last cycle of that window and answers such an access with
 an error. When the design shows the copy done earlier, `swap_clear_now()` ends the window in the current
 cycle, and the access can be repeated on the model.
 `Decision.trig_en_open` is set when trigger-enable depended on the table clear after reset, whose end is
 only bounded.
+
+The model differs from the specification in these accesses:
+
+* An `EVENTS` flag is set in the cycle of its event, and a clear that completes in cycle c also clears
+  the events of c - 1 and c. The specification shows a read set up in cycle s the events up to s - 2,
+  and keeps the events of c - 1 and later set.
+* `STATUS` bit 0 changes in cycle t_M, so a read set up in t_M expects the new bank. The specification
+  shows the new bank from a read set up in t_M + 1.
+* Where a frame error wins over a lane error clear at the word-0 read in cycle r, the model skips the
+  clear, so a flag and mask that were set read as set. The specification shows them clear to reads set
+  up in r and r + 1.
+* A SWAP write that completes up to t_M + 146, the end of the swap pending window, is ignored unless
+  `swap_clear_now()` was called. The specification takes one that completes in t_M + 119 or later.
 
 ## Choices where the specification is open
 
@@ -199,10 +214,8 @@ only bounded.
 * Reserved bits of table words read as 0, as for registers.
 * A trigger rule with count 0 and a non-zero window vetoes every crossing. Windows from 257 to 511 are
   taken as written.
-* A lane keeps its last skew in `LANE_STAT` after a lock drop.
-* An `EVENTS` clear in the cycle in which the same flag is set leaves the flag clear.
-* A SWAP write while the swap is pending is ignored, also inside the window in which the pending clear
-  may already have happened, and a shadow write in that window is rejected (with `err_open` set).
+* The specification fixes that a lane keeps the skew of its latest lock in `LANE_STAT` after a lock
+  drop.
 * The table and rate counter clear after reset is taken to end 31 cycles after the first active cycle,
   so a read in the first cycle after reset is answered within the 32-cycle bound of a table access.
 * Rate counter reads never end in an error during a pending swap, writes to the rate counters always do,

@@ -152,18 +152,18 @@ payloads where it is clear, and the model's playback lanes and held status
 must agree with the list.
 
 Read data is compared under the mask that the model returns with each
-access, which clears the bits whose value at that cycle the specification
-leaves open (for example `STATUS` swap pending near the end of a copy, and
-tables clearing after reset).
+access, which clears the bits whose value at that cycle the model leaves open
+(for example `STATUS` swap pending near the end of a copy, and tables clearing
+after reset).
 
-The specification bounds the end of a swap copy (swap pending clears within
-L + 50 cycles of the marker crossing's start) but does not fix its cycle. From
-the decision of the last crossing with the old bank (t_M + 86) up to t_M + 146,
-a shadow write or a table access may end with or without `pslverr_o`. The
-first access that ends without it, or a `STATUS` read with swap pending low in
-that window, marks the copy done: the model ends its window there and the
-access is repeated on it, and any later error or swap pending read in the same
-window is a mismatch. Outside the window `pslverr_o` is compared exactly.
+The specification ends swap pending in cycle t_M + 119, but the model takes
+the copy to end anywhere from the decision of the last crossing with the old
+bank (t_M + 86) up to t_M + 146. In that window a shadow write or a table
+access may end with or without `pslverr_o`. The first access that ends
+without it, or a `STATUS` read with swap pending low in that window, marks the
+copy done: the model ends its window there and the access is repeated on it,
+and any later error or swap pending read in the same window is a mismatch.
+Outside the window `pslverr_o` is compared exactly.
 
 ## Condition table layout
 
