@@ -40,22 +40,27 @@ module lnk_lane
   xnum_t xnum_q;
   logic start;
   xnum_t xnum_next;
+  logic repeated_q;
+  logic repeated_next;
   xing_t xing_q;
 
   assign start = started_q ? (phase_q == '0) : strobe_i;
   assign xnum_next = (!started_q || first_i) ? '0 : xnum_q + 1'b1;
+  assign repeated_next = started_q && (xnum_next == xnum_q);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
     if (!rst_ni) begin
       started_q <= 1'b0;
       phase_q <= '0;
       xnum_q <= '0;
+      repeated_q <= 1'b0;
       xing_q <= '0;
     end else begin
       if (start) begin
         started_q <= 1'b1;
         phase_q <= PhaseW'(1);
         xnum_q <= xnum_next;
+        repeated_q <= repeated_next;
       end else if (started_q) begin
         phase_q <= (phase_q == PhaseW'(CyclesPerXing - 1)) ? '0 : phase_q + 1'b1;
       end
@@ -108,6 +113,7 @@ module lnk_lane
   logic [LockDelay-1:0] pin_valid_q;
   logic [LockDelay-1:0][PhaseW-1:0] pin_phase_q;
   xnum_t [LockDelay-1:0] pin_xnum_q;
+  logic [LockDelay-1:0] pin_repeated_q;
   logic [LockDelay-1:0] pin_started_q;
   logic locked_q;
   logic [LaneErrCntW-1:0] err_cnt_q;
@@ -122,6 +128,7 @@ module lnk_lane
       pin_valid_q <= '0;
       pin_phase_q <= '0;
       pin_xnum_q <= '0;
+      pin_repeated_q <= '0;
       pin_started_q <= '0;
       locked_q <= 1'b0;
       err_cnt_q <= '0;
@@ -134,6 +141,7 @@ module lnk_lane
       pin_valid_q <= {pin_valid_q[LockDelay-2:0], valid_i};
       pin_phase_q <= {pin_phase_q[LockDelay-2:0], start ? PhaseW'(0) : phase_q};
       pin_xnum_q <= {pin_xnum_q[LockDelay-2:0], start ? xnum_next : xnum_q};
+      pin_repeated_q <= {pin_repeated_q[LockDelay-2:0], start ? repeated_next : repeated_q};
       pin_started_q <= {pin_started_q[LockDelay-2:0], started_q || start};
       locked_q <= locked;
       err_cnt_q <= status.err_cnt;
@@ -172,6 +180,10 @@ module lnk_lane
         (crc == side[SideCrcLsb+:16]) &&
         ((sent_xnum == pin_xnum_q[FrameWords]) ||
          (sent_xnum == pin_xnum_q[FrameWords] - 1'b1 && late_skew <= 5'(MaxSkew))) &&
+        // a frame that fits both skews because its crossing repeats the
+        // number of the one before never locks
+        !(pin_repeated_q[FrameWords] && sent_xnum == pin_xnum_q[FrameWords] &&
+          late_skew <= 5'(MaxSkew)) &&
         (5'(status.skew) == skew);
   endfunction
 
@@ -193,6 +205,7 @@ module lnk_lane
       if (pin_started_q[1]) begin
         assert (u_time.time_q.phase == pin_phase_q[1]);
         assert (u_time.time_q.xing[0].tag.xnum == pin_xnum_q[1]);
+        assert (u_time.time_q.xing[0].repeated == pin_repeated_q[1]);
       end
       if ($past(rst_ni)) begin
         assert (u_time.time_q.rbase == u_time.time_q.waddr + 4'(LaneBufDepth + 1 - TLnkRead));
