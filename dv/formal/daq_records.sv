@@ -260,10 +260,12 @@ module daq_records
 `endif
 
   // output buffer of eul_daq, a ring of BufWords words
-  localparam int unsigned BufWords = 3;
+  localparam int unsigned BufWords = 4;
+  localparam int unsigned BufIdxW = $clog2(BufWords);
+  localparam int unsigned BufCntW = $clog2(BufWords + 1);
 
-  function automatic logic [1:0] buf_at(logic [1:0] first, int k);
-    return 2'((32'(first) + k) % BufWords);
+  function automatic logic [BufIdxW-1:0] buf_at(logic [BufIdxW-1:0] first, int k);
+    return BufIdxW'((32'(first) + k) % BufWords);
   endfunction
 
   function automatic logic [4:0] wrap(logic [4:0] value);
@@ -344,7 +346,7 @@ module daq_records
       head = wrap(word_of(next_beat));
       assert (!u_daq.ram_last_q || (u_daq.ram_ce_q && !u_daq.ram_we_q));
       assert (!u_daq.rd_last_q || u_daq.rd_valid_q);
-      assert (u_daq.buf_cnt_q <= 2'(BufWords));
+      assert (u_daq.buf_cnt_q <= BufCntW'(BufWords));
       assert (reads + 5'(u_daq.rd_valid_q) + 5'(u_daq.buf_cnt_q) <= 5'(BufWords));
       assert (32'(u_daq.buf_rd_q) < BufWords);
       assert (u_daq.buf_wr_q == buf_at(u_daq.buf_rd_q, 32'(u_daq.buf_cnt_q)));
@@ -489,10 +491,10 @@ module daq_records
   end
 
 `ifdef COVER_ORDER
-  // highest slot expected: with two-word records the output buffer takes a
-  // whole record and frees its slot, so when a vector comes the other held
-  // records and the pending crossings fill at most slots 0 to 3
-  localparam int unsigned TopSlot = BusyAt + DecisionWaitMax - 1;
+  // highest slot expected: with two-word records the output buffer takes two
+  // whole records and frees their slots, so when a vector comes the other
+  // held record and the pending crossings fill at most slots 0 to 2
+  localparam int unsigned TopSlot = BusyAt + DecisionWaitMax - BufWords / RecordWords;
 
   logic top_slot_q;
   logic slot_wrap_q;
