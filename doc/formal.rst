@@ -72,9 +72,9 @@ Proofs
      - as ``daq_order``
      - covers, all reached: three records held with the stream stalled
        (cycle 34); both record pointers past their wrap, with five headers
-       written and five records read (cycle 57); slot 4 taken (cycle 60),
+       written and five records read (cycle 57); slot 3 taken (cycle 60),
        and slot 0 taken after it (cycle 70); the stall with three records
-       held after both pointers have wrapped (cycle 64)
+       held after both pointers have wrapped (cycle 57)
      - as ``daq_order``
      - cover, 80
      - none
@@ -112,7 +112,10 @@ Proofs
      - a lock forms only on the ten words at the pins from cycle t to t + 9,
        where every word has valid high, word 0 has its start flag, the
        CRC-16 matches and the crossing number gives a skew from 0 to 12 (Eulachon-L1T interface
-       specification, Lane lock), and the lane then holds that skew
+       specification, Lane lock), and the lane then holds that skew. Where
+       C, the latest crossing started at or before t, has the number of the
+       crossing before it, no lock forms on a frame with that number and
+       t - t_C from 0 to 2
      - as ``lnk_lane_buffer``, with payload bits 0 so that the CRC covers
        the side bits only
      - prove, 14
@@ -257,8 +260,9 @@ that carries the sums, so the reduced record holds the header word and the
 sums word. The body burst after a vector then writes one word instead of
 seven. The last word of the full record carries one beat, the score, and
 the harness counts the beats of each word in flight accordingly. The output
-buffer of three words is a ring, and the harness follows its read pointer
-modulo three. ``RecordMovesOn`` allows six cycles more than the words of a record,
+buffer of four words is a ring, and the harness follows its read pointer
+modulo four. The buffer holds two whole records of two words, whose slots
+are then free, so the cover of the highest slot looks for slot 3. ``RecordMovesOn`` allows six cycles more than the words of a record,
 which is 13 cycles of wait in the chip and 7 in the proof. The tau word
 is the last word of the chip's record, so no proof covers its content,
 which the top-level tests compare with the model.
@@ -404,28 +408,17 @@ proof is a target of its own (``make formal-daq_flow``), and ``make formal``
 runs ``FORMAL_JOBS`` of them at a time (2 unless given, the number of cores
 in CI), the longest first.
 
-The results below were measured by ``make -j2 formal`` on a shared
-eight-core machine with a load average of 17 to 18. The whole run took
-167 s, and the proofs one after another add up to 331 s.
-The three ``daq`` rows were measured one after another by ``make
-formal-daq_flow formal-daq_order formal-daq_order_cover`` with a load
-average of 30 to 31. SymbiYosys gives their processor time as 37 s, 99 s
-and 110 s.
-With the track registers ``TRK_VTX`` and ``TRK_ISO`` and the vertex in
-the record, ``csr_copy``, ``csr_swap``, ``daq_flow``, ``daq_order`` and
-``daq_order_cover`` were run again by their own targets and pass in 44 s,
-8 s, 11 s, 35 s and 43 s at a load average of 4 to 10. The table keeps the
-times of the earlier full run. The ``csr_copy``, ``rate_wrap``, ``swap_cal_copy`` and ``swap_gdl_copy``
-rows were measured by their own targets (``make formal-rate_wrap``) with a
-load average of 14 to 25. SymbiYosys gives their processor time as 88 s,
-40 s, 282 s and 70 s.
-The ``spy_run`` row was measured by ``make formal-spy_run`` with a load
-average of 12, and SymbiYosys gives its processor time as 1 s.
-After the split of ``eul_csr``, whose bank words now store only their
-implemented bits, ``csr_copy`` and ``csr_swap`` follow its registers to
-their new places, and ``make formal FORMAL_JOBS=4`` passes all 14 proofs
-beside a layout and a synthesis run (``csr_copy`` 50 s, ``csr_swap`` 10 s,
-``swap_cal_copy`` 153 s). The table keeps the times of the earlier runs.
+The results below were measured by ``make formal FORMAL_JOBS=3`` on a
+shared eight-core machine with a load average of 9 to 14. The whole run
+took 312 s, and the proofs one after another add up to 837 s. SymbiYosys
+gives the processor time of the longest, ``swap_cal_copy``, as 236 s.
+
+``lnk_lane_lock`` was also run by hand on a copy of the RTL whose hunt
+still locks on a frame that fits both skews. Its induction step failed at
+depth 14, and a bounded check from reset failed at step 23. In that trace
+the first crossing (number 0) is followed by a marker crossing, also number
+0, and a frame numbered 0 that starts with the marker crossing locks the
+lane at skew 0.
 
 .. list-table::
    :header-rows: 1
@@ -435,46 +428,46 @@ beside a layout and a synthesis run (``csr_copy`` 50 s, ``csr_swap`` 10 s,
      - Run time
    * - ``csr_copy``
      - pass
-     - 173 s
+     - 83 s
    * - ``csr_swap``
      - pass
-     - 31 s
+     - 18 s
    * - ``daq_flow``
      - pass
-     - 48 s
+     - 39 s
    * - ``daq_order``
      - pass
-     - 131 s
+     - 120 s
    * - ``daq_order_cover``
      - all five covers reached
-     - 148 s
+     - 78 s
    * - ``lnk_lane_buffer``
      - pass
-     - 36 s
+     - 31 s
    * - ``lnk_lane_counter``
      - pass
-     - 3 s
+     - 2 s
    * - ``lnk_lane_lock``
      - pass
-     - 45 s
+     - 23 s
    * - ``rate_wrap``
      - pass
-     - 53 s
+     - 64 s
    * - ``spy_run``
      - pass
-     - 2 s
+     - 4 s
    * - ``swap_cal_copy``
      - pass
-     - 301 s
+     - 294 s
    * - ``swap_gdl_copy``
      - pass
-     - 116 s
+     - 65 s
    * - ``tcs_counters``
      - pass
-     - 5 s
+     - 4 s
    * - ``tcs_rules``
      - pass
-     - 19 s
+     - 12 s
 
 Limits
 ------
@@ -485,6 +478,11 @@ Limits
   three-bit record pointers and the slots above 7 are not in the proof. At
   the size of the chip ``daq_flow`` proves the counts, busy and framing,
   and the order is checked by ``RecordInOrder`` in simulation only.
+* With the four-word output buffer the reduced derandomizer never takes a
+  slot above 3, so slots 4 to 7 of ``daq_order`` are not used either. This
+  was shown by running ``daq_order`` by hand with an added assertion that
+  every vector takes a slot from 0 to 3, which passed at depth 12. That
+  assertion is not part of ``make formal``.
 * The harness numbers events without gaps, so a ``CNT_CLEAR``, which
   restarts the event numbers of the records that follow, is not in
   ``daq_order``.

@@ -461,6 +461,18 @@ bit of the window word, ``m47`` the write condition of a window access,
 ``m46`` to ``m49`` and ``m18`` were run again with
 ``python3 dv/mutants/run.py --rows``: all five killed by their tests.
 
+The fourth output buffer word of ``eul_daq`` and the lock rule for a
+repeated crossing number in ``eul_lnk_lane`` moved the lines of ``m10``,
+``m12``, ``m15``, ``m24`` and ``m27``, and their line numbers were set by
+hand to the lines that hold the same text. No row is on
+``eul_lnk_time.sv``. The five rows were run again with
+``python3 dv/mutants/run.py --rows m10,m12,m15,m24,m27 --jobs 3`` beside
+other builds, at a load average of 8 to 14, and each was applied at its
+recorded line. All five were killed by their tests: ``m10``, ``m12`` and
+``m27`` by ``lnk/1`` in 87 s, 84 s and 87 s, and ``m15`` and ``m24`` by
+``daq/1`` in 14 s and 6 s, after a base build of the top-level harness of
+500 s. The whole run took 523 s.
+
 The track change moved the window bounds and the window test of
 ``eul_trk`` into the functions ``make_window`` and ``in_window``, which
 serve the matching and the isolation window. The old text of ``m07``,
