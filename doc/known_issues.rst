@@ -53,8 +53,9 @@ Targets not yet met or not yet measured
   Recovery and removal at the reset pins are not timed there, and every net
   that drives more than 16 pins is given the load of 16 pins, because
   placement buffers it, so the delay of those buffer trees is not counted.
-  On that basis every unit meets setup at 2.5 ns, with 893 ps of slack at
-  the least (``eul_csr``, from ``paddr_i``). After placement and clock tree
+  On that basis every unit meets setup at 2.5 ns, with 878.0 ps of slack at
+  the least (``eul_spy``, from the lane timebase of ``eul_lnk`` into the
+  write data of its status tiles). After placement and clock tree
   synthesis (``make pnr UNIT=<unit>``, ``doc/timing.rst``), ``eul_tcs``,
   ``eul_trk``, ``eul_bdt``, ``eul_csr``, ``eul_sum`` and the muon-shaped ``eul_srt`` meet
   setup at 2.5 ns. ``eul_muo`` meets it routed with two of its four muon
@@ -65,7 +66,7 @@ Targets not yet met or not yet measured
   unit, which leave out the area, wire length and buffer trees of the rest.
   The layout top of the reduced ``eul_lnk`` (``syn/eul_lnk_layout.sv``)
   brings out the 16 built lanes alone and ties the enables of the others,
-  so its link-ready AND has 16 terms. Its worst path, +76.9 ps at WC into
+  so its link-ready AND has 16 terms. Its worst path, +53.2 ps at WC into
   ``lane_part_o``, is the least setup slack of the units routed clean. The
   76-term AND into ``ready_o`` was last timed routed before the spy ports,
   at +87.9 ps.
@@ -101,7 +102,7 @@ Targets not yet met or not yet measured
          clear (``part_now``)
        - ``eul_spy``, ``lane_part_i``
        - select into the write data of the status tiles
-       - +76.9 ps at WC into the output delay, the worst path of
+       - +53.2 ps at WC into the output delay, the worst path of
          ``make pnr UNIT=eul_lnk_layout``
      * - ``eul_lnk``, ``ready_o``
        - AND of the lane enables from ``eul_csr`` and the lane locks, with
@@ -138,8 +139,8 @@ Targets not yet met or not yet measured
          of a table access and ``STATUS`` in ``eul_csr``
        - none
 
-  ``make synth`` gives the first path 894.8 ps of slack before placement
-  (``doc/timing.rst``, Release 2.0). The AND of ``tables_ready`` is the only
+  ``make synth`` gives the first path 878.0 ps of slack before placement,
+  the least of the whole netlist. The AND of ``tables_ready`` is the only
   logic of ``eul_top``, and no run contains it. ``ready_o`` also drives
   ``eul_tcs``, which takes it straight into ``ready_q``, so that path is
   bounded by the two runs. Inside ``eul_gdl`` every port of the engine, pair
@@ -230,10 +231,10 @@ Targets not yet met or not yet measured
   slack of the routed units. The full unit has not been routed.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
-  by ``make synth``. The block total (138,270, with pair conditions,
+  by ``make synth``. The block total (138,610, with pair conditions,
   rate counters, the taus, the track vertex and isolation, the
   boosted-tree score and the spy and playback buffers) is under the limit
-  by 11,730. ``eul_spy`` takes 157 of its 1,500 flip-flops and 13,012 µm²,
+  by 11,390. ``eul_spy`` takes 157 of its 1,500 flip-flops and 13,012 µm²,
   12 µm² over its area share of 13,000 µm² since the copy of the window
   request (50 flip-flops), and its changes to ``eul_lnk`` and ``eul_csr``
   took 220 of the 846 flip-flops left of the decision, readout and register

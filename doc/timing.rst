@@ -39,8 +39,9 @@ database, by the ``pnr`` target of the Makefile::
 ``PARAMS`` gives top-level parameters as name and value pairs, which
 ``syn/config.mk`` hands to the flow as ``VERILOG_TOP_PARAMS``, so a reduced
 run uses the same configuration and constraints as a full one. The runs in
-this page were made with ``NUM_CORES=3``, ``TMPDIR=/tmp`` and
-``SKIP_REPORT_METRICS=1``. The last setting leaves out the flow's own report
+this page were made with ``NUM_CORES=3``, ``TMPDIR=/tmp`` and, unless
+their section says otherwise, ``SKIP_REPORT_METRICS=1``. The last setting
+leaves out the flow's own report
 files, whose power report alone took over 20 minutes per stage on
 ``eul_sum``, and changes nothing in the design.
 
@@ -110,13 +111,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_daq``
-     - full, 29-beat records
-     - 17,206
-     - 2,046.6
+     - full, 29-beat records, four-word output buffer
+     - 19,103
+     - 2,243.8
      - 3,112.2
-     - +1,033.3
-     - +1.1
-     - +83.3
+     - +1,113.1
+     - +2.5
+     - +63.4
      - 0
      - 0
    * - ``eul_spy``
@@ -291,12 +292,12 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
    * - ``eul_lnk``
      - 16 built lanes, layout top ``eul_lnk_layout``
-     - 32,658
-     - 3,765.6
+     - 32,574
+     - 3,779.1
      - 1,634.3
-     - +76.9
-     - +35.8
-     - +99.6
+     - +53.2
+     - +35.1
+     - +104.1
      - 0
      - 0
    * - ``eul_cal``
@@ -447,10 +448,8 @@ beside each other:
 
 The engine (16,383 instances, +945.5 ps of setup slack at WC, +13.1 ps of
 hold slack at BC and +89.0 ps at WC) carries the signed compare of the score
-with the condition's threshold. ``eul_daq`` with the 29-beat record and its
-three-word output buffer has 17,206 instances and meets setup at WC with
-+1,033.3 ps, hold at BC with +1.1 ps and at WC with +83.3 ps. An earlier run
-of ``eul_daq`` on the two-word buffer was routed too and is not counted.
+with the condition's threshold. The routed figures of ``eul_daq`` are
+those of its run with the four-word output buffer (Release 2.0).
 
 ``eul_bdt`` is routed whole: 37,819 instances, 4,090.4 µm² of standard
 cells and its 23 register-file tiles, +1,058.5 ps of setup slack at WC,
@@ -535,7 +534,7 @@ percent placed its 3,588 pins. Its worst setup path, +213.0 ps at WC, runs
 from the input ``st_row_i`` through the three-column super-tower select and
 the isolation add into ``sum_q``, and starts 750 ps into the cycle by the
 input delay of the constraints. Of the units routed clean, only ``eul_lnk``
-has less (+87.9 ps reduced before the spy, +76.9 ps through its layout
+has less (+87.9 ps reduced before the spy, +53.2 ps through its layout
 top).
 
 The jet sorter at six list entries (``RUN=eul_srt_jet_reduced``, 28,258
@@ -803,19 +802,21 @@ built, which stay zero after reset but are kept in ``eul_lnk`` because they
 drive ``lane_err_o``. The other 453 cells are their next-state logic and
 the 60 enables of those lanes in the link-ready AND.
 
-``make pnr-report`` gives 32,658 instances, 3,765.6 µm² of standard cells
-and 1,634.3 µm² of macros, no DRC violation and no unrouted net, +76.9 ps
-of setup slack at WC, +35.8 ps of hold slack at BC and +99.6 ps at WC.
-Global routing converged, and detailed routing ended its passes with
-5,693, 540, 258, 3, 1, 1 and 0 violations in 30 minutes. The whole flow
-took 39 minutes on two cores at a peak of 6.5 GB. The worst setup path
-runs from the lane timebase through the frame check of lane 5 to its
-taking-part output ``lane_part_o[5]``, which the check selects without a
+On the text with the lock rule for a crossing number shared by two
+crossings, ``make pnr-report`` gives 32,574 instances, 3,779.1 µm² of
+standard cells and 1,634.3 µm² of macros, no DRC violation and no unrouted
+net, +53.2 ps of setup slack at WC, +35.1 ps of hold slack at BC and +104.1
+ps at WC. The whole flow took 1 h 33 min with ``NUM_CORES=3`` beside the
+run of ``eul_daq`` and a synthesis run, at a peak of 6.9 GB. The worst setup
+path runs from the lane timebase through the frame check of lane 10 to its
+taking-part output ``lane_part_o[10]``, which the check selects without a
 register in the cycle of a cancelled clear, into the 750 ps output delay.
-``ready_o`` has +388.0 ps, because its AND now holds the 16 built lanes
-alone. The 76-lane path from ``lane_en_i`` to ``ready_o`` (+87.9 ps in the
-reduced ``eul_lnk`` before the spy) is therefore not timed by this run. The
-worst hold path at BC is in the index register of lane 14 (``idx_q``).
+That output feeds logic in ``eul_spy`` (Eulachon-L1T known issues, Targets
+not yet met or not yet measured). The run on the text before the rule had
++76.9 ps on the same path. ``ready_o`` has its AND of the 16 built lanes
+alone, so the 76-lane path from ``lane_en_i`` to ``ready_o`` (+87.9 ps in
+the reduced ``eul_lnk`` before the spy) is not timed by this run. The worst
+hold path at BC ends in the timebase register of the first lane group.
 
 Review of the RTL
 ~~~~~~~~~~~~~~~~~
@@ -845,21 +846,43 @@ runs beside each other on six cores of the build machine:
    * - Run
      - Command
      - Result
-   * - ``eul_daq``
-     - ``make pnr UNIT=eul_daq``
-     - routed clean, 27 min, 7.3 GB
    * - ``eul_bdt``
      - ``make pnr UNIT=eul_bdt``
      - routed clean, 1 h 4 min, 12.0 GB
 
-``eul_daq`` changed only by a constant written from another (the score
-beat), and its routed figures are those of its run before the review to
-the last digit. ``eul_bdt`` without its three feature holds has 36,212
+``eul_bdt`` without its three feature holds has 36,212
 instances, 3,873.8 µm² of standard cells and its 23 register-file tiles,
 +1,005.4 ps of setup slack at WC, +12.2 ps of hold slack at BC and +84.8
-ps at WC, no DRC violation and no unrouted net. Both rows of Routed results
-are these runs. The sorters changed only by an assertion (``OutHeld``),
+ps at WC, no DRC violation and no unrouted net. Its row of Routed results
+is this run. The sorters changed only by an assertion (``OutHeld``),
 which synthesis leaves out, so no sorter shape was routed again.
+
+After that, the output buffer of ``eul_daq`` grew from three words to four,
+so that a read can start in every RAM cycle that the writes of a crossing
+leave free, and the lanes of ``eul_lnk`` gained the lock rule for a crossing
+number shared by two crossings. Both units were taken through the flow
+again on that text with ``NUM_CORES=3``, side by side and beside a run of
+``make synth``, and with the flow's report stage (``SKIP_REPORT_METRICS``
+not set):
+
+.. list-table::
+   :header-rows: 1
+
+   * - Run
+     - Command
+     - Result
+   * - ``eul_daq``
+     - ``make pnr UNIT=eul_daq``
+     - routed clean, 1 h 26 min, 7.2 GB
+   * - ``eul_lnk``, layout top
+     - ``make pnr UNIT=eul_lnk_layout RUN=eul_lnk_layout``
+     - routed clean, 1 h 33 min, 6.9 GB
+
+``eul_daq`` has 19,103 instances, 2,243.8 µm² of standard cells and its two
+RAM macros, +1,113.1 ps of setup slack at WC, +2.5 ps of hold slack at BC
+and +63.4 ps at WC, no DRC violation and no unrouted net. The layout top of
+``eul_lnk`` is described in Layout top of ``eul_lnk``. Their rows of Routed
+results are these runs.
 
 ``eul_spy`` now copies the window request and its row into registers of
 its own when an access starts, so the decode and the merge of a window
