@@ -946,7 +946,7 @@ for memory beside the route of the condition table and started again from
 the global-route database with ``NUM_CORES=4``, and that start was held for
 32 minutes until the other route had ended. It took 1 h 20 min, held time
 included, at a peak of 12.9 GB, after 35 min for the stages before.
-``make synth`` gives ``eul_spy`` 894.8 ps of slack before placement (the
+``make synth`` gives ``eul_spy`` 878.0 ps of slack before placement (the
 lane timebase into the status tiles).
 
 The condition table at the row width of 2,976 bits has a floorplan of its
