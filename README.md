@@ -104,12 +104,20 @@ record and the revised track word. Every feature is built and tested at the
 top level against the reference model, and `doc/known_issues.rst` lists no
 data corruption and no hang. Every unit and sorter shape is routed clean at
 both corners, whole or at a reduced size, the units that the review of the
-RTL changed on their final text. The whole netlist passes `smoke` and the
+RTL and later fixes changed on their final text. The whole netlist passes `smoke` and the
 reset check from X, built in one go from a clean tree.
 These targets are missed or not yet measured (`doc/known_issues.rst`):
 
 * 400 MHz is shown unit by unit, several units only at a reduced size, and
   not for the whole block placed as one design.
+* No layout run times a path that crosses a unit boundary with logic on
+  both sides, because every unit run gives its ports 750 ps of input and
+  output delay and no driving cell or load. These paths are `lane_part_o`
+  of `eul_lnk` into `eul_spy`, `ready_o` and `lane_status_o` of `eul_lnk`
+  into `eul_csr`, `play_o` and `play_part_o` of `eul_spy` into `eul_lnk`,
+  `clear_done_o` of `eul_cal` through the tables-ready AND of `eul_top`
+  into `eul_tcs` and `eul_csr`, and four port groups between `eul_gdl` and
+  its two tables. `make synth` times them before placement only.
 * `.ci/run` takes 49 to 57 minutes on two cores, over the aim of half an hour.
 * `eul_egc` and `eul_sum` exceed their flip-flop budgets and `eul_spy` its
   area share by 12 µm², within the block's limit of 150,000 flip-flops.
@@ -130,9 +138,9 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 | formal proofs | 14 of 14 pass (`doc/formal.rst`). | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | Of 52 rows, 46 killed, 4 proved equivalent, 2 waived and none survived (`doc/mutants.rst`). | each survivor tested or proved, at most two waived | `make mutants` |
 | CI run | 222 passed and 0 failed on two cores with an empty HOME in 57 minutes on an idle machine, and in 49 minutes on another day, against 61 minutes before the last proof and scheduling changes (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
-| flip-flops outside RAM macros | 138,270. | under 150,000 | `make synth` |
-| area | 206,862 µm², of which 35,566 µm² are 282 RAM macros (`doc/architecture.rst`). | least area | `make synth` |
-| setup before placement | Met by every unit at 2.5 ns, least slack 889.8 ps. | 400 MHz | `make synth` |
-| setup and hold, routed | Every unit and sorter shape is routed clean at both corners, whole or reduced, the units changed by the review of the RTL on their final text (`doc/timing.rst`). | 400 MHz, hold met at BC and WC | `make pnr`, `make pnr-report` |
+| flip-flops outside RAM macros | 138,610. | under 150,000 | `make synth` |
+| area | 207,039 µm², of which 35,566 µm² are 282 RAM macros (`doc/architecture.rst`). | least area | `make synth` |
+| setup before placement | Met by every unit at 2.5 ns, least slack 878.0 ps. | 400 MHz | `make synth` |
+| setup and hold, routed | Every unit and sorter shape is routed clean at both corners, whole or reduced, the units changed by the review of the RTL and since on their final text (`doc/timing.rst`). | 400 MHz, hold met at BC and WC | `make pnr`, `make pnr-report` |
 | gate level, each unit | Each unit's netlist passes `smoke` or a test of its last change, and the reset check from X (`doc/gate_level.rst`). | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
 | gate level, whole netlist | `smoke` passes on the whole netlist with no RTL left, and the reset check from X passes, both from one build of a clean tree (`doc/gate_level.rst`). | one top-level test passes, reset from X leaves every control output known | `make gls`, `make gls-reset` |
