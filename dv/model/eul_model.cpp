@@ -662,18 +662,26 @@ void Model::evaluate_candidate(int l) {
   bool crc_ok = calc::frame_crc(w) == uint16_t(side >> 14);
   uint16_t x = uint16_t((side >> 1) & 0xFFF);
 
+  auto tag_before = [&](const Tag& tag) -> const Tag* {
+    for (auto& other : tags_)
+      if (other.index + 1 == tag.index) return &other;
+    return nullptr;
+  };
   auto previous_number = [&](const Tag& tag) -> int {
     if (!lock_uses_previous_tag) return (tag.xnum + 4095) & 0xFFF;
-    for (auto& other : tags_)
-      if (other.index + 1 == tag.index) return other.xnum;
-    return -1;
+    const Tag* before = tag_before(tag);
+    return before ? before->xnum : -1;
   };
   const Tag* ct = tag_at(c.start);
   int phase = ct ? int(c.start - ct->start) : 0;
   bool pass = false;
   int skew = 0;
   uint64_t part_from = 0;
-  if (ct && valid && crc_ok) {
+  // A frame with the number shared by C and the crossing before it fails at phases 0 to 2 and leaves its
+  // phase unmarked, because it fits skew p as well as p + 10.
+  const Tag* before = ct ? tag_before(*ct) : nullptr;
+  bool twin = before && before->xnum == ct->xnum && x == ct->xnum && phase <= 2;
+  if (ct && valid && crc_ok && !twin) {
     if (x == ct->xnum) {
       pass = true;
       skew = phase;

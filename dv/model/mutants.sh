@@ -61,6 +61,8 @@ mutant held eul_model.cpp 'd.veto_held = held_ >= kMaxHeld;' 'd.veto_held = held
 mutant decision_cycle eul_model.cpp 'if (x->tag.start + kLatency - 1 != cycle_) break;' \
   'if (x->tag.start + kLatency - 2 != cycle_) break;'
 mutant bad_phase eul_model.cpp 'if (s.bad_phases == 0x3FF) s.bad_phases = 0;' ''
+mutant twin_lock eul_model.cpp 'if (ct && valid && crc_ok && !twin) {' 'if (ct && valid && crc_ok) {'
+mutant twin_mark eul_model.cpp '} else if (!(valid && crc_ok)) {' '} else if (!(valid && crc_ok) || twin) {'
 mutant rule_window eul_model.cpp 'i + 1 < w' 'i < w'
 mutant tau_seam_tie eul_calc.cpp 'if (!(s > st_at(st, i + d[0], j + d[1]))) return false;' \
   'if (!(s >= st_at(st, i + d[0], j + d[1]))) return false;'

@@ -1681,6 +1681,58 @@ int main() {
     c.expect(x && !x->lane_err[9], "no frame error");
   });
 
+  run("twin_markers_lock", [&](Check& c) {
+    Bench b;
+    b.skew[20] = 1;
+    b.skew[21] = 11;
+    b.skew[22] = 1;
+    // lane 22 is quiet up to its frame of crossing 4
+    b.silent = [](int l, uint64_t n) { return l == 22 && n < 4; };
+    bring_up(b, 3, false);
+    b.markers.insert(4);
+    auto t = [&b](uint64_t n) { return b.t0 + 10 * n; };
+
+    // crossings 3 and 4 both numbered 0, the frame of 3 on lane 21 at t_4 + 1 fails
+    b.run_to(t(5));
+    const CrossingResult* x4 = b.m.crossing(4);
+    c.expect(x4 && x4->tag.first && x4->tag.xnum == 0, "crossing 4 marker numbered 0");
+    c.expect(b.m.lane(20).locked, "lane 20 locked on the frame of crossing 3");
+    c.eq(b.m.lane(20).skew, 1, "lane 20 skew");
+    c.eq(b.m.lane(20).part_from, 4u, "lane 20 takes part from crossing 4");
+    for (int l : {21, 22}) {
+      c.expect(!b.m.lane(l).locked, "lane " + std::to_string(l) + " not locked at t_5");
+      c.eq(b.m.lane(l).bad_phases, 0, "lane " + std::to_string(l) + " phases unmarked");
+    }
+
+    // frame of 4 on lane 21 and of 5 on lane 22, both at t_5 + 1
+    b.run_to(t(5) + 11);
+    c.expect(!b.m.lane(21).locked && !b.m.lane(22).locked, "no lock before t_5 + 12");
+    b.run_to(t(5) + 12);
+    c.expect(b.m.lane(21).locked && b.m.lane(22).locked, "lanes 21 and 22 locked at t_5 + 12");
+    c.eq(b.m.lane(21).skew, 11, "lane 21 skew");
+    c.eq(b.m.lane(21).part_from, 5u, "lane 21 takes part from crossing 5");
+    c.eq(b.m.lane(22).skew, 1, "lane 22 skew");
+    c.eq(b.m.lane(22).part_from, 6u, "lane 22 takes part from crossing 6");
+
+    b.run_to(t(12) + 30);
+    const int first[3] = {4, 5, 6};
+    for (int i = 0; i < 3; ++i) {
+      int l = 20 + i;
+      for (uint64_t n = 3; n <= 12; ++n) {
+        const CrossingResult* x = b.m.crossing(n);
+        std::string where = "lane " + std::to_string(l) + " crossing " + std::to_string(n);
+        c.expect(x != nullptr, where + " decided");
+        if (!x) continue;
+        c.eq(x->taking_part[l], n >= uint64_t(first[i]), where + " taking part");
+        c.expect(!x->lane_err[l], where + " frame error");
+      }
+      c.expect(!b.m.lane(l).masked && !b.m.lane(l).sticky, "lane " + std::to_string(l) + " masked");
+    }
+    c.eq(b.rd(0x0100 + 4 * 21).rdata, 0x10u | 11u, "LANE_STAT 21");
+    c.eq(b.rd(0x0100 + 4 * 22).rdata, 0x10u | 1u, "LANE_STAT 22");
+    c.eq(b.rd(0x0040).rdata, 0u, "LANE_ERR0");
+  });
+
   run("all_phases_bad_clears_marks", [&](Check& c) {
     Bench b;
     // every word of lane 5 carries a start flag and no frame passes

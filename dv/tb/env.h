@@ -156,6 +156,7 @@ class Env {
   int shadow_bank() const { return 1 - active_; }
   const BankCfg& mirror(int bank) const { return cfg_[bank]; }
   bool guard() const { return guard_; }
+  const LinkWatch& link() const { return link_; }
   uint64_t max_latency_seen = 0, min_latency_seen = ~0ull;
   uint64_t apb_table_worst = 0;
   uint64_t vetoes_rule = 0, vetoes_busy = 0, vetoes_held = 0;   // as the model saw them

@@ -25,6 +25,12 @@ const LinkWatch::Start* LinkWatch::started_exactly(uint64_t t) const {
   return nullptr;
 }
 
+const LinkWatch::Start* LinkWatch::started_index(uint64_t index) const {
+  for (auto it = starts_.rbegin(); it != starts_.rend(); ++it)
+    if (it->index == index) return &*it;
+  return nullptr;
+}
+
 void LinkWatch::drop() {
   aligned_ = false;
   for (auto& s : lane_) {
@@ -108,6 +114,9 @@ void LinkWatch::evaluate(int l) {
     if (s.bad == 0x3FF) s.bad = 0;
     return;
   }
+  // the number of two crossings in a row fits either of them at phases 0 to 2
+  const Start* before = c->index > 0 ? started_index(c->index - 1) : nullptr;
+  if (before && before->xnum == c->xnum && fc.xnum == c->xnum && phase <= 2) return;
   if (fc.xnum == c->xnum) {
     s.lock_skew = phase;
     s.lock_part = c->index + 1;

@@ -52,6 +52,7 @@ class LinkWatch {
   };
   const Start* started_at(uint64_t t) const;
   const Start* started_exactly(uint64_t t) const;
+  const Start* started_index(uint64_t index) const;
   void drop();
   void evaluate(int l);
   void check(int l, uint64_t e);

@@ -1128,6 +1128,8 @@ void test_pairs(Env& env);
 void test_pair_menus(Env& env);
 void test_swap_window(Env& env);
 void test_trig_en_rise(Env& env);
+void test_twin_marker(Env& env);
+void test_orbit_wrap_lock(Env& env);
 void test_trk_window_edges(Env& env);
 void test_trk_vertex_iso(Env& env);
 void test_csr_lane_words(Env& env);
@@ -1161,6 +1163,8 @@ const std::vector<TestCase>& tests() {
       {"r3_marker_phase", test_r3_marker_phase},
       {"false_lock", test_false_lock},
       {"continuous_lock", test_continuous_lock},
+      {"twin_marker", test_twin_marker},
+      {"orbit_wrap_lock", test_orbit_wrap_lock},
       {"cal_tables", test_cal_tables},
       {"eg_efficiency", test_eg_efficiency},
       {"eg_corners", test_eg_corners},

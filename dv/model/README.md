@@ -228,6 +228,9 @@ The model differs from the specification in these accesses:
   index. The choice changes neither the category nor `S`.
 * A candidate of the previous crossing is compared with C's number minus 1, as written. Setting
   `Model::lock_uses_previous_tag` compares it with the number of crossing C-1 instead.
+* The first crossing after reset has no crossing before it, so a candidate in it never fails for a
+  number shared with the crossing before. A candidate at phase 0 to 2 with the number that C shares with
+  crossing C-1 fails also when `lock_uses_previous_tag` is set.
 
 ## Settings
 
@@ -246,6 +249,9 @@ the double-precision mass over 200,000 random pairs and the extremes of ET and s
 `E1 * E2 / 512 + 1`. `cnt_clear_boundary` and `ps_clear_boundary` issue the clear at all ten phases of
 the decision stream and check the first counted decision and the prescaler pattern against an
 independent prescaler.
+`twin_markers_lock` applies markers at crossings 3 and 4 and checks the lock cycle, skew and first crossing
+taking part of a lane with skew 1, one with skew 11 and a quiet lane with skew 1 whose first frame is that
+of crossing 4.
 The tau cases cover a seam tie between columns 31 and 0, seeds in rows 0 and 9 whose neighbours off the
 grid read 0, a tie across a row boundary, isolation at `64 * I == tau_iso_frac * T` and one unit beyond,
 the order of equal ET in the sorted list, the tau word of a record, the two tau registers across a swap,
@@ -296,6 +302,8 @@ survivor. `MUTANTS` takes a shell pattern of mutant names (for example `MUTANTS=
 | `held` | the busy veto needs seven records held |
 | `decision_cycle` | the veto inputs are sampled in t_n + 94 |
 | `bad_phase` | phase marks are never cleared when all ten are bad |
+| `twin_lock` | a frame with the number that C shares with crossing C-1 locks at phases 0 to 2 |
+| `twin_mark` | that frame marks its phase bad |
 | `rule_window` | a trigger rule counts w crossings instead of w-1 |
 | `tau_seam_tie` | a tau seed may equal an earlier neighbour |
 | `tau_iso_equal` | a tau with `64 * I` equal to `tau_iso_frac * T` is not isolated |

@@ -182,6 +182,8 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `r3_marker_phase` | marker at every phase and held for 12 cycles; lanes stay locked, `MARKER_OFF` set off the strobe |
 | `false_lock` | start bit forced in a word of the frame before the marker's; lanes lock, never masked |
 | `continuous_lock` | frames sent across the first marker with skews 10 to 12; all lanes locked 20 crossings later |
+| `twin_marker` | about half of the lanes at skews 10 to 12, a resync, then markers at two crossings in a row, both numbered 0; `LANE_LOCK` and `STATUS` polled during the hunt, then every lane locked at its skew in `LANE_STAT` and in the harness, no lane error, count or mask in the registers or records, trigger-enable back, 40 decisions after the markers |
+| `orbit_wrap_lock` | the same lanes and checks, with a resync before the crossing number wraps from 4095 to 0 and the marker at the crossing after the wrap |
 | `cal_tables` | table write in the first cycle after reset; random gains, codes, masks, pile-up and occupancy; every calorimeter table word read back under traffic |
 | `eg_efficiency` | showers at twice the seed threshold with 10% pile-up; at least 95% found with the right category, misses listed |
 | `eg_corners` | equal towers across the seam, rings 0 and 19, seeds either side of a ring-pair boundary, 80 tracks in one window |
