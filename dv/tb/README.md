@@ -93,7 +93,7 @@ no wait state.
 | `ref.cpp` | harness copy of a configuration bank, tower decode, brute-force seeds, jets and taus, the primary vertex, track association, matching and track isolation |
 | `env.cpp` | lane drivers with skew, APB master, stream sink, L1A monitor, scoreboard, invariants, watchdog |
 | `tests.cpp` | the named tests and the test table |
-| `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window and tau registers, the rise of trigger-enable |
+| `tests_rates.cpp`, `tests_pairs.cpp`, `tests_swap.cpp`, `tests_link.cpp` | rate counters and clears, pair conditions, the swap copy window and tau registers, the rise of trigger-enable and the lock after a marker at a crossing numbered like the one before |
 | `tests_tau.cpp` | tau showers, corner cases and tau conditions against the generator's truth |
 | `tests_trk.cpp` | vertex, association and track isolation against the track reference of `ref.cpp`, with the values each placed case implies |
 | `tests_vertex.cpp` | primary and pile-up vertices, track isolation and e/gamma conditions with selection bit 3 |
