@@ -328,6 +328,8 @@ Verification gaps
   a resync, where its crossing numbers jump ahead to 4093 or 4094 instead of
   counting a whole orbit. Its lanes are unlocked at the wrap and lock on the
   markers after it, so no locked lane checks frames across the wrap.
+  ``orbit_wrap_lock`` counts a whole orbit of 4,097 crossings at the top
+  level, with the lanes also hunting at the wrap.
 * The cases of ``make test-lnk`` with markers next to a crossing numbered 0
   draw their payloads again until no CRC bit sets the start position of
   words 5 to 9, so that every lane meets the frames around the markers. A
@@ -337,10 +339,6 @@ Verification gaps
   check in every cycle that a locked lane shows its own skew, and that every
   lane is locked before the next lock drop, but they check the cycle of each
   lock only against the lane reference.
-* The lane hunt of the model (``dv/model/eul_model.cpp``) has no rule yet
-  for a crossing number shared by two crossings (``doc/interface.rst``, Lane
-  lock). A top-level test with a marker after a crossing numbered 0 would
-  expect the lanes that the RTL leaves hunting to lock.
 * ``make test-lnk`` compares ``lane_status_o`` only once the expected value
   has held for four cycles, because the specification gives the lane status
   at the registers and not the unit's own delay. Its reference treats a
