@@ -430,6 +430,32 @@ memory is that of the whole ``make`` step.
      - 2 min 34 s, 7 s
      - 0.72 GB
 
+The four-word output buffer of ``eul_daq`` and the lock rule of the lanes
+of ``eul_lnk`` for a crossing number shared by two crossings changed those
+two netlists again, and each was run with the test of its change (seed 1)
+and the reset check, beside two layouts or a two-core ``.ci/run``.
+``daq_rate`` holds the derandomizer at its busy threshold and checks the
+record rate, and ``twin_marker`` applies markers at two consecutive
+crossings with lanes of every skew. The ``eul_lnk`` netlist also passed
+``smoke`` (337 decisions, 91 records). The times include the synthesis of
+the unit for its first target.
+
+.. list-table::
+   :header-rows: 1
+
+   * - Unit
+     - Test, reset check
+     - Build and test, reset check
+     - Peak memory
+   * - ``eul_daq``
+     - ``daq_rate`` pass (909 decisions, 211 records), pass
+     - 6 min 17 s, 15 s
+     - 0.73 GB
+   * - ``eul_lnk``
+     - ``twin_marker`` pass (129 decisions, 33 records), pass
+     - 2 min 16 s after ``smoke``, 3 min 25 s
+     - 1.72 GB
+
 ``eul_gdl``, last run at gate level before the taus, was run on the final
 RTL, with the tau list, the score condition and the shared table-access
 answer, in the same way with ``GLS_MEM_KB=9000000``. Its build in blocks
