@@ -332,13 +332,21 @@ Verification gaps
   level, with the lanes also hunting at the wrap.
 * The cases of ``make test-lnk`` with markers next to a crossing numbered 0
   draw their payloads again until no CRC bit sets the start position of
-  words 5 to 9, so that every lane meets the frames around the markers. A
-  false candidate that overlaps a frame with a shared crossing number is
-  therefore left to the random case, which applies markers at consecutive
-  crossings only when a resync falls next to a scheduled marker. The cases
+  words 5 to 9. The crossing-number bits in that position of words 1 to 4
+  still start false candidates on some lanes (skews 6 to 9 before the
+  marker of the wrap case that follows crossing 4095), which mark a phase
+  and lock a crossing late, in step with the lane reference. The cases
   check in every cycle that a locked lane shows its own skew, and that every
   lane is locked before the next lock drop, but they check the cycle of each
-  lock only against the lane reference.
+  lock only against the lane reference, and they do not count the marks.
+  After a failure in the random case the two directed cases report a
+  failure at cycle 0 as well.
+* The part of the lock rule for a shared crossing number that leaves the
+  phase unmarked is checked only against the lane reference of
+  ``make test-lnk`` and the model. The lock proof (``lnk_lane_lock``)
+  covers the part that prevents the lock. No simulation applies a marker at
+  the first crossing after reset, which has no crossing before it, so that
+  case of the rule rests on the proof alone.
 * ``make test-lnk`` compares ``lane_status_o`` only once the expected value
   has held for four cycles, because the specification gives the lane status
   at the registers and not the unit's own delay. Its reference treats a
