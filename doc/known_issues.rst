@@ -344,8 +344,8 @@ Verification gaps
 * The part of the lock rule for a shared crossing number that leaves the
   phase unmarked is checked only against the lane reference of
   ``make test-lnk`` and the model. The lock proof (``lnk_lane_lock``)
-  covers the part that prevents the lock. No simulation applies a marker at
-  the first crossing after reset, which has no crossing before it, so that
+  covers the part that prevents the lock. No test of the regression applies
+  a marker at the first crossing after reset, which has no crossing before it, so that
   case of the rule rests on the proof alone.
 * ``make test-lnk`` compares ``lane_status_o`` only once the expected value
   has held for four cycles, because the specification gives the lane status

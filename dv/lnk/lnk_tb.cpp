@@ -224,8 +224,8 @@ void Bench::write_frame(int l, int64_t n, bool& bad) {
   lnkref::seal_frame(w.data(), xnum);
 
   // a crc bit at the start position of words 5 to 9 can start a false
-  // candidate that hides the next frame, so the directed cases draw again.
-  // the crossing-number bits of words 1 to 4 can still do so
+  // candidate that hides the next frame, so the directed cases draw again,
+  // although the crossing-number bits of words 1 to 4 can still start one
   auto crc_start = [&w] {
     return std::any_of(w.begin() + 5, w.end(), [](const Word& x) { return (x.data >> 32) & 1u; });
   };
