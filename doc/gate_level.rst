@@ -518,22 +518,23 @@ own text is not on the search path, and a second run starts from the blocks
 that were not built. A unit's netlist can be built the same way with
 ``GLS_BUILD=blocks``, into ``build/gls_<unit>_blocks``.
 
-Both checks were run on the netlist of release 2.0 from a clean clone of
-the present sources, at the defaults of every target, with ``make synth``,
-``make gls`` and ``make gls-reset`` one after another in one go and nothing
-else running on the build machine. The netlist has 138,270 flip-flops
-outside the RAM macros, 206,862 µm² of area (171,296 µm² of standard cells)
-and a least setup slack of 889.8 ps. The preparation keeps 63 of its 329
-modules, 49 of them as blocks, and counts 1,316,704 cells, and the prepared
-netlist is 105 MB.
+Both checks were run on the netlist of the present RTL from a clean
+checkout of the sources, at the defaults of every target: ``make synth``,
+then ``make gls``, with ``make gls-reset`` started beside the last half of
+``make gls``. Two layouts, unit gate-level runs and a two-core ``.ci/run``
+shared the build machine, so the times below are longer than on an idle
+machine. The netlist has 138,610 flip-flops outside the RAM macros,
+207,039 µm² of area (171,474 µm² of standard cells) and a least setup
+slack of 878.0 ps. The preparation keeps 63 of its 329 modules, 49 of them
+as blocks, and counts 1,317,829 cells, and the prepared netlist is 105 MB.
 
 ``smoke`` (seed 1) passes on the whole netlist with no RTL left, with
-``dut=gate`` in its result line. It checked 336 decisions and 82 records in
-3,465 cycles against the reference model with no mismatch and no assertion.
+``dut=gate`` in its result line. It checked 337 decisions and 91 records in
+3,469 cycles against the reference model with no mismatch and no assertion.
 As a deliberate test bug, the inverter that drives bit 0 of ``decision_o``
 in ``eul_tcs`` was replaced by a buffer in a copy of the prepared netlist
-of an earlier build from the same RTL, and that block and ``eul_top`` were
-built again with the same commands. ``smoke`` then failed with 20 mismatches by cycle 1,064.
+of an earlier build, and that block and ``eul_top`` were built again with
+the same commands. ``smoke`` then failed with 20 mismatches by cycle 1,064.
 
 The reset check passes. The six control outputs are known in every cycle of
 reset and of the 48 cycles after it, and the ID register reads back through
@@ -541,52 +542,48 @@ APB without an error. At least one bit of the data outputs
 (``l1a_xnum_o``, ``l1a_algo_o``, ``m_axis_tdata_o``, ``prdata_o``) was
 unknown in each of those 48 cycles, which the check allows.
 
-.. list-table:: Steps of the run from a clean tree
+.. list-table:: Steps of the run from a clean checkout
    :header-rows: 1
 
    * - Step
      - Wall time
      - Peak memory
    * - ``make synth``
-     - 19 min 49 s
-     - 6.27 GB
-   * - ``make gls``, preparation and cell models
-     - 26 s
-     - not recorded
+     - 52 min 44 s
+     - 6.26 GB
    * - ``make gls``, Verilator runs of the 49 blocks
-     - 19 min 18 s in all
-     - 3.80 GB (``eul_cal``, 213 s), then 2.02 GB (``eul_egc``)
+     - 26 min 10 s in all
+     - 3.79 GB (``eul_cal``, 316 s), then 2.02 GB (``eul_egc``)
    * - ``make gls``, C++ compile of the 49 blocks
-     - 15 min 58 s in all
+     - 24 min 36 s in all
      - 1.05 GB
    * - ``make gls``, ``eul_top`` Verilator run and compile
-     - 10 s
+     - 15 s
      - 0.30 GB
-   * - ``make gls``, harness objects and link
-     - 84 s
-     - 0.24 GB (link)
+   * - ``make gls``, link
+     - 3 s
+     - 0.24 GB
    * - ``make gls``, ``smoke``
-     - 49 s
+     - 54 s
      - 0.12 GB
    * - ``make gls`` in all
-     - 38 min 7 s
-     - 3.80 GB
+     - 54 min 51 s
+     - 3.79 GB
    * - ``make gls-reset``, Icarus compile
-     - 3 min 40 s
+     - 4 min 47 s
      - 15.2 GB
    * - ``make gls-reset``, run
-     - 2 min 27 s
+     - 3 min 59 s
      - 6.16 GB
    * - ``make gls-reset`` in all
-     - 6 min 12 s
+     - 8 min 57 s
      - 15.2 GB
 
-The three targets took 64 min 8 s together. Each figure of a whole target
-comes from a ``/usr/bin/time -v`` record of its ``make`` command, and the
-figures of its steps from the records that the targets write
+Each figure of a whole target comes from a ``/usr/bin/time -v`` record of
+its ``make`` command, and the figures of its steps from the records that
+the targets write
 (``build/gls/blocks/*.time`` for the blocks). The preparation and the
-harness objects have no record, and their times are taken from the times of
-the files they write. The Verilator run of the block of ``eul_cal``, one
+harness objects have no record and are not listed. The Verilator run of the block of ``eul_cal``, one
 module of about 154,000 cells, is the largest step of ``make gls``. In an
 earlier build under a limit of 2.9 GB it stopped with an allocation
 failure, also with ``-fno-gate -fno-dfg`` and with ``-O0``.

@@ -264,10 +264,11 @@ Targets not yet met or not yet measured
   through a 32-bit incrementer into its write port in one cycle. The routed
   ``eul_tcs`` meets setup with +838 ps at WC with this path in it.
 * The gate-level checks of the whole netlist are slow and large.
-  ``make synth``, ``make gls`` and ``make gls-reset`` took 64 minutes in
-  one go from a clean tree, and the Icarus compile of the reset check peaks
-  at 15.2 GB, so that check cannot run beside a detailed route on the 24 GB
-  build machine (``doc/gate_level.rst``, Whole block).
+  ``make synth``, ``make gls`` and ``make gls-reset`` took 64 minutes one
+  after another from a clean tree on an idle machine, and the Icarus compile
+  of the reset check peaks at 15.2 GB, so that check cannot run beside a
+  detailed route on the 24 GB build machine (``doc/gate_level.rst``, Whole
+  block).
 * Every unit run of ``smoke`` uses the netlist built in hierarchical
   blocks. ``eul_gdl`` passes only with ``GLS_MEM_KB`` raised (8,000,000,
   and 9,000,000 on the present RTL), because the Verilator run of its own
