@@ -264,8 +264,9 @@ Targets not yet met or not yet measured
   through a 32-bit incrementer into its write port in one cycle. The routed
   ``eul_tcs`` meets setup with +838 ps at WC with this path in it.
 * The gate-level checks of the whole netlist are slow and large.
-  ``make synth``, ``make gls`` and ``make gls-reset`` took 64 minutes one
-  after another from a clean tree on an idle machine, and the Icarus compile
+  ``make synth``, ``make gls`` and ``make gls-reset`` took 53, 55 and 9
+  minutes on the present RTL beside other work, and 64 minutes together on
+  an idle machine for the text before it. The Icarus compile
   of the reset check peaks at 15.2 GB, so that check cannot run beside a
   detailed route on the 24 GB build machine (``doc/gate_level.rst``, Whole
   block).
