@@ -131,7 +131,7 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins. | at most 100, constant | `make test` |
-| regression | 219 passed and 0 failed, 212 of them top-level runs of 63 tests. | all pass | `make test` |
+| regression | 226 passed and 0 failed, 219 of them top-level runs of 66 tests. | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | Above 95% on every seed of `eg_efficiency`. | 95% | `make test` |
 | line and branch coverage | 99.9% of lines and 100.0% of branches after exclusions, every unit at 90% or above (`doc/coverage.rst`). | 90%, in total and per unit | `make coverage` |
 | cover points | 147 of 147 hit. | all hit | `make coverage` |
