@@ -12,6 +12,16 @@ of the requirements is left unbuilt.
 Targets not yet met or not yet measured
 ---------------------------------------
 
+* ``.ci/run`` on the present tree took 70 min 49 s on two cores (``taskset
+  -c 0,1``, clean clone, empty HOME, 229 passed, 0 failed), over the limit of
+  an hour. The whole-netlist gate-level checks, unit gate-level runs and
+  harness builds ran on the other six cores at the same time, and the
+  coverage build alone took 12 minutes against 6 on an idle machine:
+  ``make lint`` and ``make elab`` 1.7 min, ``make test`` 29, ``make
+  coverage`` 0.3, ``make formal`` 6 and ``make mutants`` 33.6 (2,016 s). The
+  tests added with it (``daq_rate``, ``twin_marker``, ``orbit_wrap_lock``
+  and two cases of ``make test-lnk``) add about two minutes of processor
+  time. No run of the present tree on an idle machine has been made.
 * ``.ci/run`` is over the aim of half an hour on two cores. On a clean
   clone with an empty HOME on cores 0 and 1 of the development machine
   (``taskset -c 0,1``), with nothing else running, it passed (222 passed,

@@ -118,7 +118,9 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
   `clear_done_o` of `eul_cal` through the tables-ready AND of `eul_top`
   into `eul_tcs` and `eul_csr`, and four port groups between `eul_gdl` and
   its two tables. `make synth` times them before placement only.
-* `.ci/run` takes 49 to 57 minutes on two cores, over the aim of half an hour.
+* `.ci/run` took 71 minutes on two cores beside other work on the present
+  tree, over the limit of an hour, and 49 to 57 minutes on an idle machine
+  for the tree before its last tests, over the aim of half an hour.
 * `eul_egc` and `eul_sum` exceed their flip-flop budgets and `eul_spy` its
   area share by 12 µm², within the block's limit of 150,000 flip-flops.
 * The window and isolation sums of `eul_trk`, the pair lanes of `eul_gdl`
@@ -137,7 +139,7 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 | cover points | 147 of 147 hit. | all hit | `make coverage` |
 | formal proofs | 14 of 14 pass (`doc/formal.rst`). | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | Of 52 rows, 46 killed, 4 proved equivalent, 2 waived and none survived (`doc/mutants.rst`). | each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 222 passed and 0 failed on two cores with an empty HOME in 57 minutes on an idle machine, and in 49 minutes on another day, against 61 minutes before the last proof and scheduling changes (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
+| CI run | 229 passed and 0 failed on two cores with an empty HOME in 71 minutes, with gate-level runs and builds on the other cores. The tree before `daq_rate`, `twin_marker` and `orbit_wrap_lock` took 57 and 49 minutes on an idle machine (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 138,610. | under 150,000 | `make synth` |
 | area | 207,039 µm², of which 35,566 µm² are 282 RAM macros (`doc/architecture.rst`). | least area | `make synth` |
 | setup before placement | Met by every unit at 2.5 ns, least slack 878.0 ps. | 400 MHz | `make synth` |
