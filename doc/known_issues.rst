@@ -20,7 +20,8 @@ Targets not yet met or not yet measured
   ``make lint`` and ``make elab`` 1.7 min, ``make test`` 29, ``make
   coverage`` 0.3, ``make formal`` 6 and ``make mutants`` 33.6 (2,016 s). The
   tests added with it (``daq_rate``, ``twin_marker``, ``orbit_wrap_lock``
-  and two cases of ``make test-lnk``) add about two minutes of processor
+  and two cases of ``make test-lnk``) add, by an estimate from their run
+  times, about two minutes of processor
   time. No run of the present tree on an idle machine has been made.
 * ``.ci/run`` is over the aim of half an hour on two cores. On a clean
   clone with an empty HOME on cores 0 and 1 of the development machine
