@@ -68,13 +68,15 @@ module eul_daq
     $error("eul_daq: fewer slots than records and pending crossings");
   end
 
-  // The body writes of a crossing leave three read cycles of ten. When they
-  // open, the word being sent still holds its buffer entry and two reads are
-  // in flight by the third, so a read can start in each of them only with a
-  // fourth word.
+  // The body writes of a crossing leave three read cycles of ten. By the
+  // third, two reads are in flight and the word being sent holds its entry
+  // until its last beat, so four words let a read start in each of them. A
+  // read returns two cycles after it starts, so the entry of a word whose
+  // last beat leaves in the read's own cycle counts as free.
   localparam int unsigned BufWords = 4;
   localparam int unsigned BufIdxW = $clog2(BufWords);
   localparam int unsigned BufCntW = $clog2(BufWords + 1);
+  localparam int unsigned FillW = $clog2(BufWords + 3);
   localparam logic [BufIdxW-1:0] LastBuf = BufIdxW'(BufWords - 1);
 
   typedef struct packed {
@@ -182,7 +184,7 @@ module eul_daq
   logic wr_head;
   logic rd_go;
   logic rd_done;
-  logic [2:0] inflight;
+  logic [FillW-1:0] inflight;
 
   // single port
   logic ram_ce_q;
@@ -388,11 +390,11 @@ module eul_daq
 
   // port arbitration, writes first
 
-  assign inflight = 3'(ram_ce_q && !ram_we_q) + 3'(rd_valid_q);
+  assign inflight = FillW'(ram_ce_q && !ram_we_q) + FillW'(rd_valid_q);
   assign wr_body = burst_q;
   assign wr_head = !burst_q && hdr_valid_q;
   assign rd_go = !burst_q && !hdr_valid_q && (rec_cnt_q != '0)
-               && ((3'(buf_cnt_q) + inflight) < 3'(BufWords));
+               && ((FillW'(buf_cnt_q) + inflight - FillW'(buf_pop)) < FillW'(BufWords));
   assign rd_done = rd_go && (rd_word_q == LastWord);
 
   always_ff @(posedge clk_i or negedge rst_ni) begin
