@@ -1034,10 +1034,11 @@ master, in the order of the accepts. ``m_axis_tlast_o`` is high on beat 28
 only. There is no ``tkeep`` or ``tstrb``. Once ``m_axis_tvalid_o`` is high it
 stays high with stable data until the beat is transferred.
 
-With ``m_axis_tready_i`` high and the derandomizer at its busy threshold, one
-record leaves every three crossings, with ``m_axis_tvalid_o`` low in at most
-one cycle per record. While more than one crossing in three is accepted,
-records leave more slowly.
+With ``m_axis_tready_i`` high and records waiting, while no more than one
+crossing in three is accepted, ``m_axis_tvalid_o`` is low in at most one
+cycle per record, so a full derandomizer sends one record every three
+crossings. While more than one crossing in three is accepted, records leave
+more slowly.
 
 .. list-table::
    :header-rows: 1
