@@ -313,7 +313,7 @@ Design notes that a user should know
   take the header write of an accept and the reads of held records. A record
   needs its header and eight reads, so a full derandomizer sends one record
   every three crossings, 29 beats in 30 cycles. The output buffer of
-  ``eul_daq`` holds four words, and the entry of a word whose last beat
+  ``eul_daq`` holds five words, and the entry of a word whose last beat
   leaves in a cycle counts as free for a read started in that cycle, so a
   read starts in each of those cycles while records wait. With
   ``m_axis_tready_i`` high and no more than one crossing in three accepted,

@@ -68,12 +68,12 @@ module eul_daq
     $error("eul_daq: fewer slots than records and pending crossings");
   end
 
-  // The body writes of a crossing leave three read cycles of ten. By the
-  // third, two reads are in flight and the word being sent holds its entry
-  // until its last beat, so four words let a read start in each of them. A
-  // read returns two cycles after it starts, so the entry of a word whose
-  // last beat leaves in the read's own cycle counts as free.
-  localparam int unsigned BufWords = 4;
+  // five words let a read start in each of the three RAM cycles a crossing
+  // leaves free, with two reads in flight and the word being sent short of
+  // its last beat, while records wait
+  // a word on its last beat frees its entry at the edge that starts a read,
+  // so the room count leaves it out
+  localparam int unsigned BufWords = 5;
   localparam int unsigned BufIdxW = $clog2(BufWords);
   localparam int unsigned BufCntW = $clog2(BufWords + 1);
   localparam int unsigned FillW = $clog2(BufWords + 3);
