@@ -1152,6 +1152,7 @@ void test_csr_map(Env& env);
 void test_spy_run(Env& env);
 void test_spy_window_timing(Env& env);
 void test_daq_rate(Env& env);
+void test_daq_rule_rate(Env& env);
 
 const std::vector<TestCase>& tests() {
   static const std::vector<TestCase> list = {
@@ -1221,6 +1222,7 @@ const std::vector<TestCase>& tests() {
       {"spy_run", test_spy_run},
       {"spy_window_timing", test_spy_window_timing},
       {"daq_rate", test_daq_rate},
+      {"daq_rule_rate", test_daq_rule_rate},
   };
   return list;
 }
