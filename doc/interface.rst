@@ -1037,8 +1037,9 @@ stays high with stable data until the beat is transferred.
 With ``m_axis_tready_i`` high and records waiting, while no more than one
 crossing in three is accepted, ``m_axis_tvalid_o`` is low in at most one
 cycle per record, so a full derandomizer sends one record every three
-crossings. While more than one crossing in three is accepted, records leave
-more slowly.
+crossings. A record is waiting when it is held at the first beat of the
+record before it. While more than one crossing in three is accepted,
+records leave more slowly.
 
 .. list-table::
    :header-rows: 1

@@ -346,13 +346,13 @@ Verification gaps
   markers after it, so no locked lane checks frames across the wrap.
   ``orbit_wrap_lock`` counts a whole orbit of 4,097 crossings at the top
   level, with the lanes also hunting at the wrap.
-* The interface specification (Readout) bounds the idle cycles of a record
-  only at the busy threshold. ``daq_rate`` and ``daq_rule_rate`` hold to one
-  idle cycle each record that was held at the first beat of the record
-  before it. The start of a record held later, as from an empty
-  derandomizer, is only bounded by one record time in the count of records
-  due, and ``daq_rule_rate`` (seeds 1 to 4 on ``make harness``) measured up
-  to 8 idle cycles between its hold and its first beat.
+* The interface specification (Readout) bounds the idle cycles of a
+  waiting record only. The start of a record that was not yet held at the
+  first beat of the record before it, as from an empty derandomizer, has no
+  bound there. ``daq_rule_rate`` checks it only through the count of
+  records due, which allows each record 30 cycles to start, and measured up
+  to 8 idle cycles between its hold and its first beat (seeds 1 to 4 on
+  ``make harness``).
 * The cases of ``make test-lnk`` with markers next to a crossing numbered 0
   draw their payloads again until no CRC bit sets the start position of
   words 5 to 9. The crossing-number bits in that position of words 1 to 4
