@@ -444,12 +444,12 @@ the lines that this work added or changed since ``e91fd0e``
 ``eul_csr_regs.sv``). Each draw was committed before its rows ran. The
 peak compare of the vertex is now one function, so the line of ``m38`` is
 gone and the row was removed. The lines of ``m07``, ``m21``, ``m30``,
-``m39``, ``m15``, ``m24``, ``m18`` and ``m42`` to ``m49`` moved and were
-set by hand to the lines that hold the same text, ``m40`` and ``m41`` in
-``eul_trk_vtx.sv``. ``m44`` now changes the load of the one bank register
-that is left of the e/gamma hold of ``eul_bdt``, and its proof was reworked
-(Proofs under the input rules of a unit). Of the 52 active rows, 28 are in
-control and 24 in data lines.
+``m39``, ``m18`` and ``m42`` to ``m49`` moved and were set by hand to the
+lines that hold the same text, ``m40`` and ``m41`` in ``eul_trk_vtx.sv``.
+``m44`` now changes the load of the one bank register that is left of the
+e/gamma hold of ``eul_bdt``, and its proof was reworked (Proofs under the
+input rules of a unit). Of the 52 active rows, 28 are in control and 24 in
+data lines.
 
 For release 2.0 the window of ``eul_spy`` takes its request from a copy in
 the unit (``win_q``), so the lines of ``m46`` to ``m48`` now read
@@ -461,17 +461,32 @@ bit of the window word, ``m47`` the write condition of a window access,
 ``m46`` to ``m49`` and ``m18`` were run again with
 ``python3 dv/mutants/run.py --rows``: all five killed by their tests.
 
-The fourth output buffer word of ``eul_daq`` and the lock rule for a
-repeated crossing number in ``eul_lnk_lane`` moved the lines of ``m10``,
-``m12``, ``m15``, ``m24`` and ``m27``, and their line numbers were set by
+The lock rule for a repeated crossing number in ``eul_lnk_lane`` moved the
+lines of ``m10``, ``m12`` and ``m27``, and their line numbers were set by
 hand to the lines that hold the same text. No row is on
-``eul_lnk_time.sv``. The five rows were run again with
+``eul_lnk_time.sv``. They were run with
 ``python3 dv/mutants/run.py --rows m10,m12,m15,m24,m27 --jobs 3`` beside
 other builds, at a load average of 8 to 14, and each was applied at its
-recorded line. All five were killed by their tests: ``m10``, ``m12`` and
-``m27`` by ``lnk/1`` in 87 s, 84 s and 87 s, and ``m15`` and ``m24`` by
-``daq/1`` in 14 s and 6 s, after a base build of the top-level harness of
-500 s. The whole run took 523 s.
+recorded line. ``lnk/1`` killed ``m10``, ``m12`` and ``m27`` in 87 s, 84 s
+and 87 s, after a base build of the top-level harness of 500 s. The whole
+run took 523 s.
+
+The rows on ``eul_daq.sv`` are ``m15`` at line 222 and ``m24`` at line 237,
+the write pointer step of the lane error queue, and both line numbers were
+set by hand. The old text of ``m24`` is also on line 226, the data write of
+that queue, so the runner cannot find the row by its text when its line
+moves and reports it as ``line gone``. The lines of ``m03`` and ``m20``
+(``eul_sum``), ``m06``, ``m09``, ``m25`` and ``m33`` (``eul_muo``), ``m14``
+(``eul_tcs``) and ``m16``, ``m17`` and ``m28`` (``eul_jet``) were set by
+hand in the same way, each with a note that names the change that moved
+it. ``python3 dv/mutants/run.py --rows m15,m24,m03,m06,m14,m17,m20,m25,m28
+--jobs 2``, on the shared machine at a load average of 3 to 6, applied each
+row at its recorded line. ``daq/1`` killed ``m15`` and ``m24`` in 7 s and
+4 s, the tests of ``m03``, ``m06``, ``m17``, ``m20``, ``m25`` and ``m28``
+killed them in 5 to 8 s, and ``m14`` survived ``menus/1`` and counts as
+waived. The base build of the top-level harness took 320 s and the whole
+run 358 s. The proofs of ``m09``, ``m16`` and ``m33`` were not run again
+with their new line numbers.
 
 The track change moved the window bounds and the window test of
 ``eul_trk`` into the functions ``make_window`` and ``in_window``, which
@@ -481,14 +496,7 @@ same fault on the same expression in those functions, with the cluster
 fields now function arguments, and a note saying so. ``m21`` then survived
 ``eg_corners/1``, and its test was set to ``trk_window_edges/1``. The
 decode of the calorimeter codes moved to ``eul_pkg`` as ``code_to_et``, so
-the text of ``m02`` was set by hand to the new call in ``eul_cal``. The
-lines of ``m15`` and ``m24`` in ``eul_daq.sv`` moved and were set by hand.
-
-The tau change moved the line of ``m24`` in ``eul_daq.sv`` from 212 to 220,
-below the new tau word function. Its old text is on two lines of the file,
-so the runner could not find it by text and reported it as ``line gone``.
-The row's line number was set to 220 by hand, the line whose text it was
-drawn from, and the row is unchanged otherwise.
+the text of ``m02`` was set by hand to the new call in ``eul_cal``.
 
 The first run of the tau rows found a fault in the runner. A mutant in a
 file outside the units that the runner builds as blocks makes it build the
@@ -893,8 +901,7 @@ earlier ``.ci/run``. The times of ``m50`` to ``m57`` are those of the last
      - control
      - ``invert``
      - ``daq/1``
-     - killed (time from the CI run, the row did not run in the earlier one;
-       line set to 220 after the tau change)
+     - killed (time from the CI run, the row did not run in the earlier one)
      - 54
    * - ``m25``
      - ``eul_muo``
