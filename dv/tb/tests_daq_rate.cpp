@@ -228,7 +228,7 @@ void test_daq_rate(Env& env) {
 void test_daq_rule_rate(Env& env) {
   rate_start(env);
 
-  for (uint32_t window = 4; window <= 6; ++window) {
+  for (uint32_t window = 4; window <= 7; ++window) {
     std::string name = "rule 1 in " + std::to_string(window);
     if (window > 4) swap_rule(env, 0, name + ", rules off");
     wait_full(env, name);
