@@ -192,7 +192,7 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `menus` | count, sum, true and reserved conditions, truth tables with vetoes, prescales with exact counts, masks, rules |
 | `daq` | 50% and random `tready`, long stalls, six records held, `daq_busy_i` windows |
 | `daq_rate` | every algorithm true on every crossing and `tready` high throughout. Once six records are held, 300 crossings with the rules off, then after a swap at a marker 300 with rule 0 at one accept in three crossings. Each run fails with fewer than 99 records ended, or with `m_axis_tvalid_o` low in more than one cycle from the first beat of a record to that of the next where the next was held at the first of these beats, and prints its records, idle cycles and largest idle run |
-| `daq_rule_rate` | the menu and stream of `daq_rate`, with rule 0 at one accept in 4, 5, 6 and 7 crossings in turn. For each, six records held with every rule off, then the rule swapped in at a marker and 300 crossings watched while the derandomizer drains. Each run fails on the idle cycles of `daq_rate`, on a record count other than the harness's, with no accept vetoed by rule 0, or with fewer records ended than were waiting at the start plus the accepts whose L1A is 360 cycles or more before the last cycle watched. A record held only after the first beat of the one before, as from an empty derandomizer, is not held to the idle rule, and the run prints how many there were and their most idle cycles before the first beat. One accept in 7 crossings is the rule of these that gave a record two idle cycles with an output buffer of four words |
+| `daq_rule_rate` | the menu and stream of `daq_rate`, with rule 0 at one accept in 4, 5, 6 and 7 crossings in turn. For each, six records held with every rule off, then the rule swapped in at a marker and 300 crossings watched while the derandomizer drains. Each run fails on the idle cycles of `daq_rate`, on a record count other than the harness's, with no accept vetoed by rule 0, or with fewer records ended than were waiting at the start plus the accepts whose L1A is 360 cycles or more before the last cycle watched. A record held only after the first beat of the one before, as from an empty derandomizer, is not held to the idle rule, and the run prints how many there were and their most idle cycles before the first beat. |
 | `swap` | two swaps with one field changed between them, marker at a random phase, errors while a swap is pending |
 | `reset` | register reset values, `PSLVERR` on unmapped and read-only addresses, reset in mid-traffic and activity in the first cycle after it |
 | `soak` | lane errors, markers at any phase, busy windows, stalls, swaps, resyncs and `LANE_EN` changes at random times |
