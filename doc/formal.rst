@@ -260,8 +260,8 @@ that carries the sums, so the reduced record holds the header word and the
 sums word. The body burst after a vector then writes one word instead of
 seven. The last word of the full record carries one beat, the score, and
 the harness counts the beats of each word in flight accordingly. The output
-buffer of four words is a ring, and the harness follows its read pointer
-modulo four. The buffer holds two whole records of two words, whose slots
+buffer of five words is a ring, and the harness follows its read pointer
+modulo five. The buffer holds two whole records of two words, whose slots
 are then free, so the cover of the highest slot looks for slot 3. ``RecordMovesOn`` allows six cycles more than the words of a record,
 which is 13 cycles of wait in the chip and 7 in the proof. The tau word
 is the last word of the chip's record, so no proof covers its content,
@@ -478,7 +478,7 @@ Limits
   three-bit record pointers and the slots above 7 are not in the proof. At
   the size of the chip ``daq_flow`` proves the counts, busy and framing,
   and the order is checked by ``RecordInOrder`` in simulation only.
-* With the four-word output buffer the reduced derandomizer never takes a
+* With the five-word output buffer the reduced derandomizer never takes a
   slot above 3, so slots 4 to 7 of ``daq_order`` are not used either. This
   was shown by running ``daq_order`` by hand with an added assertion that
   every vector takes a slot from 0 to 3, which passed at depth 12. That

@@ -526,7 +526,7 @@ Sign-off runs
   numbers events without gaps, so a ``CNT_CLEAR`` that restarts event
   numbers is not in the proof. ``RecordMovesOn`` allows 13 cycles of wait in
   the chip, and the reduced proof also holds with 6, so that bound is
-  probably loose. The four-word output buffer holds two whole reduced
+  probably loose. The five-word output buffer holds two whole reduced
   records, so the reduced unit never takes a slot above 3, and slots 4 to 7
   are outside the proof as well.
 * The table copies after a swap are proved on ``eul_cal_tbl`` and

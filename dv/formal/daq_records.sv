@@ -260,7 +260,7 @@ module daq_records
 `endif
 
   // output buffer of eul_daq, a ring of BufWords words
-  localparam int unsigned BufWords = 4;
+  localparam int unsigned BufWords = 5;
   localparam int unsigned BufIdxW = $clog2(BufWords);
   localparam int unsigned BufCntW = $clog2(BufWords + 1);
 
