@@ -752,10 +752,10 @@ registers. ``make synth`` then counts ``eul_spy`` at 157 flip-flops and
 13,012 µm², 12 µm² over its area share, and the block at 138,270
 flip-flops and 206,862 µm² (171,296 µm² of cells and 35,566 µm² in 282 RAM
 macros). The request targets of ``eul_csr`` were named in the same release,
-and its function is unchanged. The fourth output buffer word of ``eul_daq``
-and the lock rule for a crossing number shared by two crossings then brought
-the block to 138,610 flip-flops and 207,039 µm² (171,474 µm² of cells and
-the same macros), with ``eul_daq`` at 2,448 flip-flops and ``eul_lnk`` at
+and its function is unchanged. With the five-word output buffer of
+``eul_daq`` and the lock rule for a crossing number shared by two crossings,
+the block has 138,869 flip-flops and 207,232 µm² (171,666 µm² of cells and
+the same macros), with ``eul_daq`` at 2,707 flip-flops and ``eul_lnk`` at
 12,772.
 
 The engine pair slots are the first place to look for a saving. Streaming

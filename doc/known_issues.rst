@@ -242,10 +242,10 @@ Targets not yet met or not yet measured
   slack of the routed units. The full unit has not been routed.
 * Flop budgets of the architecture are exceeded by ``eul_egc`` (29,000
   against about 26,000) and ``eul_sum`` (6,979 against about 6,000), measured
-  by ``make synth``. The block total (138,610, with pair conditions,
+  by ``make synth``. The block total (138,869, with pair conditions,
   rate counters, the taus, the track vertex and isolation, the
   boosted-tree score and the spy and playback buffers) is under the limit
-  by 11,390. ``eul_spy`` takes 157 of its 1,500 flip-flops and 13,012 µm²,
+  by 11,131. ``eul_spy`` takes 157 of its 1,500 flip-flops and 13,012 µm²,
   12 µm² over its area share of 13,000 µm² since the copy of the window
   request (50 flip-flops), and its changes to ``eul_lnk`` and ``eul_csr``
   took 220 of the 846 flip-flops left of the decision, readout and register

@@ -140,8 +140,8 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 | formal proofs | 14 of 14 pass (`doc/formal.rst`). | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | Of 52 rows, 46 killed, 4 proved equivalent, 2 waived and none survived (`doc/mutants.rst`). | each survivor tested or proved, at most two waived | `make mutants` |
 | CI run | 229 passed and 0 failed on two cores with an empty HOME in 71 minutes, with gate-level runs and builds on the other cores. The tree before `daq_rate`, `twin_marker` and `orbit_wrap_lock` took 57 and 49 minutes on an idle machine (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
-| flip-flops outside RAM macros | 138,610. | under 150,000 | `make synth` |
-| area | 207,039 µm², of which 35,566 µm² are 282 RAM macros (`doc/architecture.rst`). | least area | `make synth` |
+| flip-flops outside RAM macros | 138,869. | under 150,000 | `make synth` |
+| area | 207,232 µm², of which 35,566 µm² are 282 RAM macros (`doc/architecture.rst`). | least area | `make synth` |
 | setup before placement | Met by every unit at 2.5 ns, least slack 878.0 ps. | 400 MHz | `make synth` |
 | setup and hold, routed | Every unit and sorter shape is routed clean at both corners, whole or reduced, the units changed by the review of the RTL and since on their final text (`doc/timing.rst`). | 400 MHz, hold met at BC and WC | `make pnr`, `make pnr-report` |
 | gate level, each unit | Each unit's netlist passes `smoke` or a test of its last change, and the reset check from X (`doc/gate_level.rst`). | pass | `make gls GLS_UNIT=<unit>`, `make gls-reset GLS_UNIT=<unit>` |
