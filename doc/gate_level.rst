@@ -430,15 +430,17 @@ memory is that of the whole ``make`` step.
      - 2 min 34 s, 7 s
      - 0.72 GB
 
-The four-word output buffer of ``eul_daq`` and the lock rule of the lanes
-of ``eul_lnk`` for a crossing number shared by two crossings changed those
-two netlists again, and each was run with the test of its change (seed 1)
-and the reset check, beside two layouts or a two-core ``.ci/run``.
-``daq_rate`` holds the derandomizer at its busy threshold and checks the
-record rate, and ``twin_marker`` applies markers at two consecutive
-crossings with lanes of every skew. The ``eul_lnk`` netlist also passed
-``smoke`` (337 decisions, 91 records). The times include the synthesis of
-the unit for its first target.
+The five-word output buffer of ``eul_daq`` and the lock rule of the lanes
+of ``eul_lnk`` for a crossing number shared by two crossings are in the
+netlists below, each run with the tests of its change (seed 1) and the reset
+check beside layouts and synthesis runs. ``daq_rule_rate`` drains the
+derandomizer under rules of one accept in four to seven crossings and
+``daq_rate`` holds it at its busy threshold, both checking the record rate,
+and ``twin_marker`` applies markers at two consecutive crossings with lanes
+of every skew. The ``eul_daq`` netlist also passed ``daq`` (796 decisions,
+134 records) and the ``eul_lnk`` netlist ``smoke`` (337 decisions, 91
+records). The times include the synthesis of the unit for its first
+target.
 
 .. list-table::
    :header-rows: 1
@@ -448,8 +450,9 @@ the unit for its first target.
      - Build and test, reset check
      - Peak memory
    * - ``eul_daq``
-     - ``daq_rate`` pass (909 decisions, 211 records), pass
-     - 6 min 17 s, 15 s
+     - ``daq_rule_rate`` pass (1,592 decisions, 275 records), ``daq_rate``
+       pass (908 decisions, 211 records), pass
+     - 4 min 20 s to build and run a first test, then 39 s and 27 s, 9 s
      - 0.73 GB
    * - ``eul_lnk``
      - ``twin_marker`` pass (129 decisions, 33 records), pass
