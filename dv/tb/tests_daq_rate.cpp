@@ -111,9 +111,7 @@ RateCount watch(Env& env, const std::string& name) {
   uint64_t gap = 0, run = 0;
   uint64_t first_late = 0, first_late_gap = 0;
 
-  // The rule holds for a record that waits behind another one. A record held only after the first
-  // beat of the one before, as with an empty derandomizer, has a start that the specification leaves
-  // open, so its idle cycles are counted apart.
+  // only a record held at the first beat of the one before is waiting, so the others are counted apart
   bool waited = count.waiting > 0;
   auto close_gap = [&](uint64_t next) {
     if (!waited) {
@@ -158,9 +156,8 @@ RateCount watch(Env& env, const std::string& name) {
   if (waited) close_gap(done + (in_record ? 1 : 0));
   env.expect(done == env.records.size(), 0, name + ": records ended (harness count)", env.records.size(), done);
 
-  // Allow a record one record time to start after its hold or the end of the one before, whichever
-  // is later, and one to be sent. Six at most are held, so an accept twelve record times before
-  // the close must have left.
+  // each record gets one record time to start and one to be sent, and at most six are held, so an
+  // accept twelve record times before the close must have left
   for (size_t i = first_decision; i < env.decisions.size(); ++i) {
     const SeenDecision& d = env.decisions[i];
     ++count.decisions;
