@@ -178,12 +178,13 @@ override export DONT_USE_CELLS = *x1p*_ASAP7* A*xp*_ASAP7* HAxp*_ASAP7* \
 # routed on the same kind of path into its table register files, and the
 # condition table is made of such paths, so both take the same margin.
 # The write data of the RAM macros of eul_daq missed hold at BC by 1.7 ps
-# routed with the default margin, so it takes the same margin too.
+# routed with the default margin. With 45 ps the repair reached its buffer
+# limit at clock tree synthesis, so it takes 25 ps.
 HOLD_MARGIN_eul_lnk = 45
 HOLD_MARGIN_eul_lnk_layout = 45
 HOLD_MARGIN_eul_cal = 45
 HOLD_MARGIN_eul_gdl_tbl = 45
-HOLD_MARGIN_eul_daq = 45
+HOLD_MARGIN_eul_daq = 25
 export HOLD_SLACK_MARGIN ?= $(or $(HOLD_MARGIN_$(UNIT)),15)
 
 export PLACE_DENSITY = 0.60
