@@ -62,8 +62,8 @@ Two settings of ``syn/config.mk`` concern hold:
   clock tree synthesis and again after global routing, because detailed
   routing moves the hold slack of paths that the repair left at zero. The
   reduced ``eul_lnk``, the reduced ``eul_cal`` and the tables of
-  ``eul_gdl`` are repaired with 45 ps (``HOLD_MARGIN_<unit>``, Unit
-  settings). The algorithm table was routed with 15 ps, before its unit was
+  ``eul_gdl`` are repaired with 45 ps and ``eul_daq`` with 25 ps
+  (``HOLD_MARGIN_<unit>``, Unit settings). The algorithm table was routed with 15 ps, before its unit was
   given the wider margin.
 * The hold buffers of the library (``HB1xp67`` to ``HB4xp67``) can be used.
   The platform keeps every cell with ``xp`` in its name out of the flow, so
@@ -111,13 +111,13 @@ Areas are in square micrometres and slacks in picoseconds.
      - 0
      - 0
    * - ``eul_daq``
-     - full, 29-beat records, four-word output buffer
-     - 19,103
-     - 2,243.8
+     - full, 29-beat records, five-word output buffer
+     - 20,959
+     - 2,464.6
      - 3,112.2
-     - +1,113.1
-     - +2.5
-     - +63.4
+     - +1,057.4
+     - +7.4
+     - +102.9
      - 0
      - 0
    * - ``eul_spy``
@@ -449,7 +449,7 @@ beside each other:
 The engine (16,383 instances, +945.5 ps of setup slack at WC, +13.1 ps of
 hold slack at BC and +89.0 ps at WC) carries the signed compare of the score
 with the condition's threshold. The routed figures of ``eul_daq`` are
-those of its run with the four-word output buffer (Release 2.0).
+those of its run with the five-word output buffer (Release 2.0).
 
 ``eul_bdt`` is routed whole: 37,819 instances, 4,090.4 µm² of standard
 cells and its 23 register-file tiles, +1,058.5 ps of setup slack at WC,
@@ -857,13 +857,14 @@ ps at WC, no DRC violation and no unrouted net. Its row of Routed results
 is this run. The sorters changed only by an assertion (``OutHeld``),
 which synthesis leaves out, so no sorter shape was routed again.
 
-After that, the output buffer of ``eul_daq`` grew from three words to four,
-so that a read can start in every RAM cycle that the writes of a crossing
-leave free, and the lanes of ``eul_lnk`` gained the lock rule for a crossing
-number shared by two crossings. Both units were taken through the flow
-again on that text with ``NUM_CORES=3``, side by side and beside a run of
-``make synth``, and with the flow's report stage (``SKIP_REPORT_METRICS``
-not set):
+The output buffer of ``eul_daq`` holds five words, and a read may start
+in the cycle in which the last beat of the word being sent leaves, so that
+a read starts in every RAM cycle that the writes of a crossing leave free.
+The lanes of ``eul_lnk`` have the lock rule for a crossing number shared by
+two crossings. Both units were taken through the flow on that text with
+``NUM_CORES=3`` and with the flow's report stage (``SKIP_REPORT_METRICS``
+not set), ``eul_daq`` beside a run of ``make synth`` and the whole-netlist
+gate-level build:
 
 .. list-table::
    :header-rows: 1
@@ -871,18 +872,27 @@ not set):
    * - Run
      - Command
      - Result
-   * - ``eul_daq``
+   * - ``eul_daq``, hold margin 15 ps
      - ``make pnr UNIT=eul_daq``
-     - routed clean, 1 h 26 min, 7.2 GB
+     - routed, hold at BC missed by 1.7 ps at the write data of a RAM
+       macro, 40 min
+   * - ``eul_daq``, hold margin 45 ps
+     - ``make pnr UNIT=eul_daq``
+     - stopped in clock tree synthesis, hold repair at its limit of 3,587
+       buffers
+   * - ``eul_daq``, hold margin 25 ps
+     - ``make pnr UNIT=eul_daq``
+     - routed clean, 38 min, 7.6 GB
    * - ``eul_lnk``, layout top
      - ``make pnr UNIT=eul_lnk_layout RUN=eul_lnk_layout``
      - routed clean, 1 h 33 min, 6.9 GB
 
-``eul_daq`` has 19,103 instances, 2,243.8 µm² of standard cells and its two
-RAM macros, +1,113.1 ps of setup slack at WC, +2.5 ps of hold slack at BC
-and +63.4 ps at WC, no DRC violation and no unrouted net. The layout top of
-``eul_lnk`` is described in Layout top of ``eul_lnk``. Their rows of Routed
-results are these runs.
+``eul_daq`` has 20,959 instances, 2,464.6 µm² of standard cells and its two
+RAM macros, +1,057.4 ps of setup slack at WC, +7.4 ps of hold slack at BC
+and +102.9 ps at WC, no DRC violation and no unrouted net. Its hold repair
+inserted 2,944 buffers after clock tree synthesis and 83 after global
+routing. The layout top of ``eul_lnk`` is described in Layout top of
+``eul_lnk``. Their rows of Routed results are the clean runs.
 
 ``eul_spy`` now copies the window request and its row into registers of
 its own when an access starts, so the decode and the merge of a window
