@@ -523,17 +523,16 @@ that were not built. A unit's netlist can be built the same way with
 
 Both checks were run on the netlist of the present RTL from a clean
 checkout of the sources, at the defaults of every target: ``make synth``,
-then ``make gls``, with ``make gls-reset`` started beside the last half of
-``make gls``. Two layouts, unit gate-level runs and a two-core ``.ci/run``
-shared the build machine, so the times below are longer than on an idle
-machine. The netlist has 138,610 flip-flops outside the RAM macros,
-207,039 µm² of area (171,474 µm² of standard cells) and a least setup
-slack of 878.0 ps. The preparation keeps 63 of its 329 modules, 49 of them
-as blocks, and counts 1,317,829 cells, and the prepared netlist is 105 MB.
+then ``make gls`` and ``make gls-reset``. A layout, unit gate-level runs and
+top-level regressions shared the build machine. The netlist has 138,869
+flip-flops outside the RAM macros, 207,232 µm² of area (171,666 µm² of
+standard cells) and a least setup slack of 878.0 ps. The preparation keeps
+63 of its 329 modules, 49 of them as blocks, and counts 1,319,186 cells,
+and the prepared netlist is 105 MB.
 
 ``smoke`` (seed 1) passes on the whole netlist with no RTL left, with
-``dut=gate`` in its result line. It checked 337 decisions and 91 records in
-3,469 cycles against the reference model with no mismatch and no assertion.
+``dut=gate`` in its result line. It checked 336 decisions and 91 records in
+3,465 cycles against the reference model with no mismatch and no assertion.
 As a deliberate test bug, the inverter that drives bit 0 of ``decision_o``
 in ``eul_tcs`` was replaced by a buffer in a copy of the prepared netlist
 of an earlier build, and that block and ``eul_top`` were built again with
@@ -552,34 +551,34 @@ unknown in each of those 48 cycles, which the check allows.
      - Wall time
      - Peak memory
    * - ``make synth``
-     - 52 min 44 s
-     - 6.26 GB
+     - 24 min, from its log, without a ``/usr/bin/time`` record
+     - not measured
    * - ``make gls``, Verilator runs of the 49 blocks
-     - 26 min 10 s in all
-     - 3.79 GB (``eul_cal``, 316 s), then 2.02 GB (``eul_egc``)
+     - 17 min 11 s in all
+     - 3.80 GB (``eul_cal``, 184 s)
    * - ``make gls``, C++ compile of the 49 blocks
-     - 24 min 36 s in all
+     - 14 min 8 s in all
      - 1.05 GB
    * - ``make gls``, ``eul_top`` Verilator run and compile
-     - 15 s
+     - 8 s
      - 0.30 GB
    * - ``make gls``, link
      - 3 s
      - 0.24 GB
    * - ``make gls``, ``smoke``
-     - 54 s
+     - 52 s
      - 0.12 GB
    * - ``make gls`` in all
-     - 54 min 51 s
-     - 3.79 GB
+     - 33 min 57 s
+     - 3.80 GB
    * - ``make gls-reset``, Icarus compile
-     - 4 min 47 s
+     - 3 min 15 s
      - 15.2 GB
    * - ``make gls-reset``, run
-     - 3 min 59 s
-     - 6.16 GB
+     - 2 min 33 s
+     - 6.17 GB
    * - ``make gls-reset`` in all
-     - 8 min 57 s
+     - 5 min 54 s
      - 15.2 GB
 
 Each figure of a whole target comes from a ``/usr/bin/time -v`` record of
