@@ -487,11 +487,11 @@ run. The new units ``eul_trk_vtx``, ``eul_gdl_word`` and ``eul_csr_regs``
 are at 100% of their lines and branches. With the copy of the window
 request in ``eul_spy`` and the test ``spy_window_timing``, the two-core
 ``.ci/run`` gave 1,025 of 1,026 line points and 1,214 of 1,214 branch
-points, with all 147 required cover points hit. With the four-word output
+points, with all 147 required cover points hit. With the five-word output
 buffer of ``eul_daq``, the lock rule for a shared crossing number and the
-tests ``daq_rate``, ``twin_marker`` and ``orbit_wrap_lock``, the two-core
-``.ci/run`` gave 1,025 of 1,026 line points and 1,216 of 1,216 branch
-points (``eul_lnk_lane`` 24 of 24 and 66 of 66, ``eul_lnk_time`` 3 of 3 and
+tests ``daq_rate``, ``daq_rule_rate``, ``twin_marker`` and
+``orbit_wrap_lock``, the two-core ``.ci/run`` gave 1,025 of 1,026 line
+points and 1,216 of 1,216 branch points (``eul_lnk_lane`` 24 of 24 and 66 of 66, ``eul_lnk_time`` 3 of 3 and
 8 of 8, ``eul_daq`` 43 of 43 and 83 of 83), with all 147 required cover
 points hit. The per-unit table below was not written again from those runs.
 Every unit meets 90% of its lines and of its branches. ``eul_top`` is not

@@ -12,17 +12,11 @@ of the requirements is left unbuilt.
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* ``.ci/run`` on the present tree took 70 min 49 s on two cores (``taskset
-  -c 0,1``, clean clone, empty HOME, 229 passed, 0 failed), over the limit of
-  an hour. The whole-netlist gate-level checks, unit gate-level runs and
-  harness builds ran on the other six cores at the same time, and the
-  coverage build alone took 12 minutes against 6 on an idle machine:
-  ``make lint`` and ``make elab`` 1.7 min, ``make test`` 29, ``make
-  coverage`` 0.3, ``make formal`` 6 and ``make mutants`` 33.6 (2,016 s). The
-  tests added with it (``daq_rate``, ``twin_marker``, ``orbit_wrap_lock``
-  and two cases of ``make test-lnk``) add, by an estimate from their run
-  times, about two minutes of processor
-  time. No run of the present tree on an idle machine has been made.
+* ``.ci/run`` on the present tree took 44 min 8 s on two cores
+  (``taskset -c 0,1``, clean clone, empty HOME, nothing else running, 232
+  passed, 0 failed), under the limit of an hour and over the aim of half an
+  hour. ``make mutants`` took 1,227 s of it and the stages before it about
+  26 minutes.
 * ``.ci/run`` is over the aim of half an hour on two cores. On a clean
   clone with an empty HOME on cores 0 and 1 of the development machine
   (``taskset -c 0,1``), with nothing else running, it passed (222 passed,
@@ -433,9 +427,9 @@ Verification gaps
   ``trk_swap``) ask for a record of every tagged crossing and space those
   crossings at least four apart, because a record of 28 beats left the
   stream every 34 to 35 cycles with ``tready`` held high, and closer
-  spacing filled the derandomizer. With 29 beats and the four-word output
-  buffer, ``daq_rate`` (seeds 1 to 4 on ``make harness``) measured one
-  record every 30 cycles at the busy threshold. ``r11_track_crc``,
+  spacing filled the derandomizer. With 29 beats and the five-word output
+  buffer, ``daq_rate`` (seeds 1 and 2 of the regression) measures at least
+  99 records in 300 crossings at the busy threshold. ``r11_track_crc``,
   which accepts every crossing, was lengthened from 120 to 160 crossings
   after its fault, because with the 29-beat record seed 3 recorded
   crossings with 18 of the 20 photons at the seam that the test needs.
