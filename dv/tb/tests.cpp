@@ -759,6 +759,107 @@ void test_jets(Env& env) {
   env.expect(checked >= 40, 0, "jet records checked against the generator", 40, checked);
 }
 
+// jet_extremes
+// two 4x4 super-tower blocks per crossing, sixteen columns apart. the middle 2x2 of a block is
+// above the rest and one edge row or column is at most the outer level, so that a half of the
+// window can pass 32767 while the window stays below the clamp.
+void test_jet_extremes(Env& env) {
+  random_skews(env, 0, 12);
+  Gen& g = env.gen;
+  static const unsigned kGains[4] = {64, 100, 160, 255};
+  const unsigned em_gain = kGains[env.opt.seed % 4], had_gain = kGains[(env.opt.seed + 1) % 4];
+  const unsigned density = g.uniform(0, 255);
+  const unsigned pu = 64 * density / 16;   // every window lies inside the grid, and every bin has this density
+  const unsigned thr[4] = {16384, 32768, 49152, 65535};
+  auto tower = [&](unsigned e, unsigned h) {
+    return std::min(decode(e) * em_gain / 64, 1023u) + std::min(decode(h) * had_gain / 64, 1023u);
+  };
+
+  struct Want {
+    int eta, phi;
+    unsigned et;
+    bool wide_half;   // a half of the window above 32767
+    bool clamped;     // window less pile-up above 65535
+  };
+  std::map<uint64_t, std::vector<Want>> wants;
+  env.generator = [&](Event& ev, uint64_t n) {
+    int col = static_cast<int>(g.uniform(0, 31));
+    std::vector<Want>& w = wants[n];
+    for (int b = 0; b < 2; ++b) {
+      int row = static_cast<int>(g.uniform(0, 6));
+      col = (col + 16 * b) % 32;
+      // codes of the outer, middle and edge towers
+      unsigned lo_e, lo_h, hi_e, hi_h;
+      do {
+        lo_e = g.uniform(64, 255), lo_h = g.uniform(64, 255), hi_e = g.uniform(64, 255), hi_h = g.uniform(64, 255);
+      } while (tower(hi_e, hi_h) <= tower(lo_e, lo_h));
+      unsigned pick = g.uniform(0, 2), side = g.uniform(0, 3);
+      unsigned edge_e = pick == 0 ? 0 : pick == 1 ? g.uniform(0, lo_e) : lo_e;
+      unsigned edge_h = pick == 0 ? 0 : pick == 1 ? g.uniform(0, lo_h) : lo_h;
+      unsigned half[2] = {0, 0};
+      for (int a = 0; a < 4; ++a)
+        for (int s = 0; s < 4; ++s) {
+          bool middle = (a == 1 || a == 2) && (s == 1 || s == 2);
+          bool edge = side == 0 ? a == 0 : side == 1 ? a == 3 : side == 2 ? s == 0 : s == 3;
+          unsigned e = middle ? hi_e : edge ? edge_e : lo_e, h = middle ? hi_h : edge ? edge_h : lo_h;
+          for (int q = 0; q < 4; ++q) {
+            int r = 2 * (row + a) + q / 2, c = (2 * (col + s) + q % 2) % kColumns;
+            ev.em[r][c] = static_cast<uint8_t>(e);
+            ev.had[r][c] = static_cast<uint8_t>(h);
+          }
+          half[s / 2] += 4 * tower(e, h);
+        }
+      unsigned window = half[0] + half[1], net = window - std::min(window, pu);
+      w.push_back({row + 2, (col + 1) % 32, std::min(net, 65535u), std::max(half[0], half[1]) > 32767, net > 65535});
+    }
+  };
+
+  int checked = 0, wide_half = 0, wide_half_unclamped = 0, clamped = 0;
+  env.on_record = [&](const RecordBeats& r, uint64_t n) {
+    auto it = wants.find(n);
+    if (it == wants.end()) return;
+    std::map<std::pair<int, int>, unsigned> got;
+    for (int i = 0; i < 12; ++i) {
+      uint32_t e = jet_entry(r, i);
+      if (e >> 31) got[{static_cast<int>((e >> 25) & 0xF), static_cast<int>((e >> 20) & 0x1F)}] = e & 0xFFFF;
+    }
+    env.expect(got.size() == 2, n, "jets in the record (generator truth)", 2, got.size());
+    unsigned ht = 0;
+    for (const Want& w : it->second) {
+      auto j = got.find({w.eta, w.phi});
+      std::string where = " at row " + std::to_string(w.eta) + " column " + std::to_string(w.phi);
+      env.expect(j != got.end(), n, "jet" + where + " (generator truth)", 1, 0);
+      if (j != got.end()) env.expect(j->second == w.et, n, "jet ET" + where + " (generator truth)", w.et, j->second);
+      ht += w.et;
+      wide_half += w.wide_half;
+      wide_half_unclamped += w.wide_half && !w.clamped;
+      clamped += w.clamped;
+    }
+    env.expect((r[21] >> 32) == ht, n, "HT against the generator", ht, r[21] >> 32);
+    ++checked;
+  };
+  env.start([&] {
+    env.menu_accept_all();
+    for (unsigned r = 0; r < EUL_NUM_RINGS; ++r)
+      env.write_ok(EUL_SHADOW(EUL_BANK_CAL_GAIN(r)), em_gain | had_gain << 8);
+    for (unsigned q = 0; q < 4; ++q) env.write_ok(EUL_SHADOW(EUL_BANK_JET_PU_DENSITY(q)), density * 0x01010101u);
+    // one algorithm per jet threshold, so the leading jet of every crossing reaches l1a_algo_o
+    for (int k = 0; k < 4; ++k) {
+      env.write_cond(k + 1, cond_count(jet, thr[k], 0, 9, 0, 1));
+      env.write_algo(k + 1, {k + 1, k + 1, k + 1, k + 1}, 127, kFirstOnly, 256);
+    }
+    env.write_mask(0x1F);
+  });
+  env.run_crossings(200);
+  env.finish();
+  std::printf("gains %u/%u, pile-up %u: %d records, %d jets with a half above 32767 (%d unclamped), %d clamped\n",
+              em_gain, had_gain, pu, checked, wide_half, wide_half_unclamped, clamped);
+  env.expect(checked >= 40, 0, "jet records checked against the generator", 40, checked);
+  env.expect(wide_half >= 20, 0, "jets with a half of the window above 32767", 20, wide_half);
+  env.expect(wide_half_unclamped >= 5, 0, "of those, jets below the clamp", 5, wide_half_unclamped);
+  env.expect(clamped >= 5, 0, "jets at the clamp", 5, clamped);
+}
+
 // muons
 void test_muons(Env& env) {
   random_skews(env, 0, 12);
@@ -1170,6 +1271,7 @@ const std::vector<TestCase>& tests() {
       {"eg_efficiency", test_eg_efficiency},
       {"eg_corners", test_eg_corners},
       {"jets", test_jets},
+      {"jet_extremes", test_jet_extremes},
       {"muons", test_muons},
       {"menus", test_menus},
       {"daq", test_daq},

@@ -188,6 +188,7 @@ words of a 192-bit condition at w = 8i + j, as the specification gives them.
 | `eg_efficiency` | showers at twice the seed threshold with 10% pile-up; at least 95% found with the right category, misses listed |
 | `eg_corners` | equal towers across the seam, rings 0 and 19, seeds either side of a ring-pair boundary, 80 tracks in one window |
 | `jets` | equal jets apart in phi, in eta and across the seam; 100, 1, 100 deposits; eta edges; MET2 and MHT2 exactly at a threshold, against the generator |
+| `jet_extremes` | two 4x4 super-tower blocks per crossing at gains up to 255, each with its middle 2x2 above the rest and one edge row or column at most the level of the others, so that a half of the window (two columns of four rows) passes 32767 with the window below the clamp, and many windows pass the clamp; jet positions, ET after pile-up and the clamp, and HT against the generator, with algorithms on jet thresholds 16384, 32768, 49152 and 65535. Each run fails with fewer than 40 records checked, 20 jets with a half above 32767, 5 of them below the clamp, or 5 jets at the clamp |
 | `muons` | duplicates at every lane boundary, grid edges, deposits next to muons |
 | `menus` | count, sum, true and reserved conditions, truth tables with vetoes, prescales with exact counts, masks, rules |
 | `daq` | 50% and random `tready`, long stalls, six records held, `daq_busy_i` windows |
