@@ -89,7 +89,8 @@ columns. It was committed before any mutant was run.
    * - ``old``, ``new``
      - the text of the line without its comment, before and after the fault
    * - ``operator``, ``class``
-     - as above
+     - as above, or ``reported`` for a row written by hand (see Reported
+       faults)
    * - ``test``
      - the test that must catch the fault, as ``name/seed``
    * - ``note``
@@ -100,7 +101,10 @@ columns. It was committed before any mutant was run.
 
 A row leaves the set of mutants only if it does not build or its line is
 gone, and it stays in the file with a ``removed:`` note that says which. A
-later draw only adds rows. ``draw.py --add N`` appends ``N`` rows with new
+later draw only adds rows. A fault that was found outside the table and passed
+every test gets a row of its own, written by hand with the operator
+``reported``, once a test catches it. Such a row is not drawn and does
+not count towards the 30 drawn faults. ``draw.py --add N`` appends ``N`` rows with new
 ids, drawn from the current RTL with the same rules, and skips every line
 whose text is already in the table. Its seed and commit are added to the
 head of the table.
@@ -392,6 +396,25 @@ run), or if more than two rows are waived. It needs ``verilator``,
    * - ``build/mutants/<id>/rtl/``
      - the mutated copy of the sources
 
+Reported faults
+---------------
+
+``m58`` takes one bit off the half sums of the jet window in ``eul_jet``
+(``HalfW = StEtW + 2``). A half is two super-tower columns of four rows,
+up to 65,472, and the window of a jet is the sum of two halves. With the
+fault a half above 32,767 wraps. The fault passed every test of the
+regression list, because none of them places that much energy in two
+columns of a jet window. The new test ``jet_extremes`` places two 4x4
+blocks of super-towers per crossing at gains of up to 255, each with its
+middle 2x2 above the rest and one edge row or column lower, so that a half
+passes 32,767 both below and above the clamp of the jet ET. It checks the
+position and ET of every jet and the HT of each record against the
+generator, and four algorithms on jet thresholds from 16,384 to 65,535
+carry the leading jet of every crossing to ``l1a_algo_o``.
+``python3 dv/mutants/run.py --rows m58`` killed the row with
+``jet_extremes/1`` in 19 s, on the algorithm bits, the record beats, the
+jet ET and the HT. The mutated build fails seeds 2 to 4 too.
+
 Results
 -------
 
@@ -626,6 +649,10 @@ Every mutant that survived its first test was resolved as follows.
        (``eul_csr_regs``)
      - named test set to ``rates``, which reads ``EVENT_CNT`` after accepts; the
        fault survived ``swap/1``
+   * - ``m58``
+     - half sums of the jet window in ``eul_jet`` one bit narrower
+     - new test ``jet_extremes`` (see Reported faults); the fault was
+       found outside the table and passed every test
 
 The three new tests are in ``dv/tb/tests_mutants.cpp`` and in the
 regression list. Each passes on the unmutated design and fails on its
@@ -1133,4 +1160,11 @@ earlier ``.ci/run``. The times of ``m50`` to ``m57`` are those of the last
      - ``drop``
      - ``rates/1``
      - killed (survived ``swap/1`` first)
+     - 19
+   * - ``m58``
+     - ``eul_jet``
+     - data
+     - ``reported``
+     - ``jet_extremes/1``
+     - killed
      - 19
