@@ -401,19 +401,20 @@ Reported faults
 
 ``m58`` takes one bit off the half sums of the jet window in ``eul_jet``
 (``HalfW = StEtW + 2``). A half is two super-tower columns of four rows,
-up to 65,472, and the window of a jet is the sum of two halves. With the
-fault a half above 32,767 wraps. The fault passed every test of the
-regression list, because none of them places that much energy in two
-columns of a jet window. The new test ``jet_extremes`` places two 4x4
-blocks of super-towers per crossing at gains of up to 255, each with its
-middle 2x2 above the rest and one edge row or column lower, so that a half
-passes 32,767 both below and above the clamp of the jet ET. It checks the
-position and ET of every jet and the HT of each record against the
-generator, and four algorithms on jet thresholds from 16,384 to 65,535
-carry the leading jet of every crossing to ``l1a_algo_o``.
-``python3 dv/mutants/run.py --rows m58`` killed the row with
-``jet_extremes/1`` in 19 s, on the algorithm bits, the record beats, the
-jet ET and the HT. The mutated build fails seeds 2 to 4 too.
+up to 65,472, and the window of a jet is the sum of two halves, so with
+the fault a half above 32,767 wraps. It passed every test of the
+regression list before ``jet_extremes`` was written for it. That test
+places two 4x4 blocks of super-towers per crossing at gains of up to 255,
+each with its middle 2x2 above the rest and one edge row or column lower,
+so that a half passes 32,767 both below and above the clamp of the jet ET.
+It checks the position and ET of every jet and the HT of each record
+against the generator, and four algorithms on jet thresholds from 16,384
+to 65,535 carry the leading jet of every crossing to ``l1a_algo_o``.
+``make mutants`` in the two-core ``.ci/run`` of the present tree killed
+the row with ``jet_extremes/1`` in 17 s, on the algorithm bits, the record
+beats, the jet ET and the HT, and its build of the mutated copy fails seeds
+2 to 4 as well. That run ended with 47 killed, 4 equivalent, 0 survived
+and 2 waived, with 5 rows removed, in 1,462 s.
 
 Results
 -------
@@ -747,8 +748,8 @@ and 289 s, 145 s and 228 s for the three proofs.
 
 The times of the ``eul_trk`` rows ``m38`` to ``m41`` below are those of the
 first run with the track rows, apart from ``m39``, whose time is that of an
-earlier ``.ci/run``. The times of ``m50`` to ``m57`` are those of the last
-``.ci/run``.
+earlier ``.ci/run``. The times of ``m50`` to ``m57`` are those of an
+earlier ``.ci/run``, and that of ``m58`` of the last one.
 
 .. list-table::
    :header-rows: 1
@@ -1167,4 +1168,4 @@ earlier ``.ci/run``. The times of ``m50`` to ``m57`` are those of the last
      - ``reported``
      - ``jet_extremes/1``
      - killed
-     - 19
+     - 17

@@ -118,7 +118,7 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
   `clear_done_o` of `eul_cal` through the tables-ready AND of `eul_top`
   into `eul_tcs` and `eul_csr`, and four port groups between `eul_gdl` and
   its two tables. `make synth` times them before placement only.
-* `.ci/run` took 44 minutes on two cores of an idle machine, over the aim
+* `.ci/run` took 51 minutes on two cores of an idle machine, over the aim
   of half an hour.
 * `eul_egc` and `eul_sum` exceed their flip-flop budgets and `eul_spy` its
   area share by 12 µm², within the block's limit of 150,000 flip-flops.
@@ -132,13 +132,13 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 | Figure | Result | Target | Measured by |
 | --- | --- | --- | --- |
 | L1A latency | 96 cycles on every crossing of every test, also asserted at the pins. | at most 100, constant | `make test` |
-| regression | 229 passed and 0 failed, 222 of them top-level runs of 67 tests. | all pass | `make test` |
+| regression | 232 passed and 0 failed, 225 of them top-level runs of 68 tests. | all pass | `make test` |
 | e/gamma efficiency at twice threshold, 10% pile-up | Above 95% on every seed of `eg_efficiency`. | 95% | `make test` |
 | line and branch coverage | 99.9% of lines and 100.0% of branches after exclusions, every unit at 90% or above (`doc/coverage.rst`). | 90%, in total and per unit | `make coverage` |
 | cover points | 147 of 147 hit. | all hit | `make coverage` |
 | formal proofs | 14 of 14 pass (`doc/formal.rst`). | all pass | `make formal` |
-| mutants (deliberate test bugs on copies of the RTL) | Of 52 rows, 46 killed, 4 proved equivalent, 2 waived and none survived (`doc/mutants.rst`). | each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 232 passed and 0 failed on two cores of an idle machine with an empty HOME in 44 minutes (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
+| mutants (deliberate test bugs on copies of the RTL) | Of 53 rows, 47 killed, 4 proved equivalent, 2 waived and none survived (`doc/mutants.rst`). | each survivor tested or proved, at most two waived | `make mutants` |
+| CI run | 235 passed and 0 failed on two cores of an idle machine with an empty HOME in 51 minutes (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 138,869. | under 150,000 | `make synth` |
 | area | 207,232 µm², of which 35,566 µm² are 282 RAM macros (`doc/architecture.rst`). | least area | `make synth` |
 | setup before placement | Met by every unit at 2.5 ns, least slack 878.0 ps. | 400 MHz | `make synth` |
