@@ -40,6 +40,10 @@ uint32_t half(const RecordBeats& r, int first_beat, int entry) {
 }
 uint32_t eg_entry(const RecordBeats& r, int i) { return half(r, 5, i); }
 uint32_t jet_entry(const RecordBeats& r, int i) { return half(r, 11, i); }
+// eta and phi of a jet entry
+std::pair<int, int> jet_position(uint32_t e) {
+  return {static_cast<int>((e >> 25) & 0xF), static_cast<int>((e >> 20) & 0x1F)};
+}
 uint32_t muon_entry(const RecordBeats& r, int i) { return half(r, 17, i); }
 
 uint32_t lanes_all(int word) { return word < 2 ? 0xFFFFFFFFu : EUL_LANE_EN2_MASK; }
@@ -729,7 +733,7 @@ void test_jets(Env& env) {
     std::set<std::pair<int, int>> got;
     for (int i = 0; i < 12; ++i) {
       uint32_t e = jet_entry(r, i);
-      if (e >> 31) got.insert({static_cast<int>((e >> 25) & 0xF), static_cast<int>((e >> 20) & 0x1F)});
+      if (e >> 31) got.insert(jet_position(e));
     }
     for (auto& p : w.jets)
       env.expect(got.count(p) == 1, n, "jet at row " + std::to_string(p.first) + " column " + std::to_string(p.second) +
@@ -821,7 +825,7 @@ void test_jet_extremes(Env& env) {
     std::map<std::pair<int, int>, unsigned> got;
     for (int i = 0; i < 12; ++i) {
       uint32_t e = jet_entry(r, i);
-      if (e >> 31) got[{static_cast<int>((e >> 25) & 0xF), static_cast<int>((e >> 20) & 0x1F)}] = e & 0xFFFF;
+      if (e >> 31) got[jet_position(e)] = e & 0xFFFF;
     }
     env.expect(got.size() == 2, n, "jets in the record (generator truth)", 2, got.size());
     unsigned ht = 0;
