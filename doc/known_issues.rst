@@ -12,10 +12,10 @@ of the requirements is left unbuilt.
 Targets not yet met or not yet measured
 ---------------------------------------
 
-* ``.ci/run`` on the present tree took 51 min 20 s on two cores
+* ``.ci/run`` on the present tree took 52 min 45 s on two cores
   (``taskset -c 0,1``, clean clone, empty HOME, nothing else running, 235
   passed, 0 failed), under the limit of an hour and over the aim of half an
-  hour. ``make mutants`` took 1,462 s of it and the stages before it about
+  hour. ``make mutants`` took 1,515 s of it and the stages before it about
   27 minutes. The tree before ``jet_extremes`` and ``m58`` took 44 min 8 s
   in the same way on an earlier day, with ``make mutants`` at 1,227 s.
 * ``.ci/run`` is over the aim of half an hour on two cores. On a clean

@@ -411,10 +411,10 @@ It checks the position and ET of every jet and the HT of each record
 against the generator, and four algorithms on jet thresholds from 16,384
 to 65,535 carry the leading jet of every crossing to ``l1a_algo_o``.
 ``make mutants`` in the two-core ``.ci/run`` of the present tree killed
-the row with ``jet_extremes/1`` in 17 s, on the algorithm bits, the record
+the row with ``jet_extremes/1`` in 19 s, on the algorithm bits, the record
 beats, the jet ET and the HT, and its build of the mutated copy fails seeds
 2 to 4 as well. That run ended with 47 killed, 4 equivalent, 0 survived
-and 2 waived, with 5 rows removed, in 1,462 s.
+and 2 waived, with 5 rows removed, in 1,515 s.
 
 Results
 -------
@@ -1168,4 +1168,4 @@ earlier ``.ci/run``, and that of ``m58`` of the last one.
      - ``reported``
      - ``jet_extremes/1``
      - killed
-     - 17
+     - 19

@@ -118,7 +118,7 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
   `clear_done_o` of `eul_cal` through the tables-ready AND of `eul_top`
   into `eul_tcs` and `eul_csr`, and four port groups between `eul_gdl` and
   its two tables. `make synth` times them before placement only.
-* `.ci/run` took 51 minutes on two cores of an idle machine, over the aim
+* `.ci/run` took 53 minutes on two cores of an idle machine, over the aim
   of half an hour.
 * `eul_egc` and `eul_sum` exceed their flip-flop budgets and `eul_spy` its
   area share by 12 µm², within the block's limit of 150,000 flip-flops.
@@ -138,7 +138,7 @@ These targets are missed or not yet measured (`doc/known_issues.rst`):
 | cover points | 147 of 147 hit. | all hit | `make coverage` |
 | formal proofs | 14 of 14 pass (`doc/formal.rst`). | all pass | `make formal` |
 | mutants (deliberate test bugs on copies of the RTL) | Of 53 rows, 47 killed, 4 proved equivalent, 2 waived and none survived (`doc/mutants.rst`). | each survivor tested or proved, at most two waived | `make mutants` |
-| CI run | 235 passed and 0 failed on two cores of an idle machine with an empty HOME in 51 minutes (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
+| CI run | 235 passed and 0 failed on two cores of an idle machine with an empty HOME in 53 minutes (`doc/known_issues.rst`). | under an hour on two cores, aim half an hour | `.ci/run` |
 | flip-flops outside RAM macros | 138,869. | under 150,000 | `make synth` |
 | area | 207,232 µm², of which 35,566 µm² are 282 RAM macros (`doc/architecture.rst`). | least area | `make synth` |
 | setup before placement | Met by every unit at 2.5 ns, least slack 878.0 ps. | 400 MHz | `make synth` |
